@@ -185,8 +185,9 @@ gls-synth         tb_top with ``tests/cases/gls_smoke.json`` on the synthesized 
 gls-routed        the same on the routed netlist
 gls-xprop         ``tb_gls_xprop`` on both netlists: every register and the SRAM start at X,
                   every input but clk and rst is X through 8 reset cycles and idle after
-                  them; the X check runs for 260 cycles, and both ready outputs must be high
-                  4 cycles after reset
+                  them; the X check runs for 260 cycles, the bench itself checks that the
+                  outputs are known from the first edge after reset, and both ready outputs
+                  must be high 4 cycles after reset
 ================  ===============================================================================
 
 Each run's log and verdict go to ``$(BUILD)/results/gls_<name>.log`` and ``.status`` (the
@@ -194,10 +195,11 @@ verdict rules of ``make test``: exit status 0, a PASS line and no FAIL line), an
 target fails unless the verdict is PASS.
 
 Icarus simulates this netlist slowly. On the shared 8-core machine of the measurements
-below, gls_smoke (one sample every 8 cycles) ran at about 230 cycles a second, and the
-eight-channel power run (one sample every 2 cycles) at about 20. That is why the
-gate-level smoke scenario has one channel and no other top-level scenario runs at gate
-level; the run limit is ``GLS_TIMEOUT`` = 3 hours.
+below, gls_smoke (one sample every 8 cycles) ran at 230 to 930 cycles a second, by load, and
+the eight-channel power run on the synthesized netlist (one sample every 2 cycles, VCD open
+for half of it) at about 100: 7 minutes for its 40,000 cycles, under a minute for the
+one-channel run. That is why the gate-level smoke scenario has one channel and no other
+top-level scenario runs at gate level; the run limit is ``GLS_TIMEOUT`` = 3 hours.
 The checkers bound into the RTL (tests/checkers/) do not run: they name RTL registers and
 Icarus has no ``bind``.
 
@@ -210,11 +212,14 @@ Use case 4: with one of eight channels enabled, the routed netlist's power is at
 1. Two runs of tb_top on the routed netlist with the same stimulus: eight links at
    64 kbit/s on the steady 16-slot multiplexer of the use case (each channel every 16
    cycles, 5 MS/s), ``tests/cases/gls_power_eight.json`` with all eight channels enabled
-   and ``gls_power_one.json`` with channels 1 to 7 not configured, so that their samples
-   still arrive and are dropped as a disabled channel's.
+   and ``gls_power_one.json`` with channels 1 to 7 written with enable 0, so that their
+   samples still arrive and are dropped as a disabled channel's. Both runs make the same
+   eight cfg writes before the first sample, so every sample takes the same cycle in both.
 2. ``gls_power_window`` dumps the netlist's activity (VCD, every net and cell pin) from
-   cycle 20,000 to cycle 40,000 of each run, then ends the run; both windows have the same
-   length and multiplexer load.
+   cycle 20,000 to cycle 40,000 of each run, then ends the run, and reports the samples
+   taken in the window and the sum of their (cycle, channel) slots. ``make power`` fails
+   unless both runs report the same figures: same length, same multiplexer load, same
+   cycles.
 3. ``flow/power.tcl`` (OpenROAD's OpenSTA, through the ORFS ``run`` target) reads the
    typical-corner Liberty files (1.2 V, 25 C), ``6_final.odb``, ``6_final.sdc`` and
    ``6_final.spef``, and for each VCD runs ``read_vcd`` and the design power of
@@ -222,10 +227,14 @@ Use case 4: with one of eight channels enabled, the routed netlist's power is at
    ``report_power`` (sequential, combinational, clock, macro; internal, switching,
    leakage), the power by cell kind (clock-tree buffers, clock gates, flops, SRAM, other
    logic) and by unit (instance name up to its first ``.``, or the pipeline stage of a
-   ``p<n>_`` bank), the 15 largest instances and the annotation counts. It prints
-   ``FIGURE power_mw`` for each run and ``FIGURE power_ratio``, and fails on a missing
-   input, a VCD that annotates no pin, a pin left without VCD activity (it would take a
-   default activity instead), or a ratio above 0.40.
+   ``p<n>_`` bank), the 15 largest instances, ``report_power``'s own table and the
+   annotation counts. It prints ``FIGURE power_mw`` for each run and ``FIGURE
+   power_ratio``, and fails on a missing input, a VCD that annotates no pin, two runs that
+   annotate different pin counts, an unread report line, a pin left without VCD activity
+   (it would take a default activity instead), or a ratio above 0.40. The one pin kind
+   allowed without VCD activity, counted in the report, is the input of a router antenna
+   diode: the database has the diodes, ``6_final.v`` leaves them out as physical-only
+   cells, and the input takes the activity of its net's driver.
 
 The window lies in the acquisition of the loops, not in LOCK: a gate-level run to LOCK
 takes about 390,000 cycles at this multiplexer rate, too long for Icarus. The work per

@@ -3,7 +3,8 @@
 # same multiplexer load, all eight channels enabled and one of eight. Run by make power
 # through the flow's run target; USHER_POWER_RUNS lists "name vcd_file" pairs (eight first),
 # USHER_POWER_SCOPE the netlist's VCD scope. Fails on a missing input, a pin without VCD
-# activity or a ratio above the limit.
+# activity (antenna diodes excepted, see below), runs that annotate different pin counts, an
+# unread report line or a ratio above the limit.
 
 proc usher_fail {message} {
   puts "ERROR usher_power: $message"
@@ -108,6 +109,10 @@ foreach {name vcd} $runs {
   if {![regexp {Annotated ([0-9]+) pin activities} $read_log -> annotated] || $annotated == 0} {
     usher_fail "no pin activity annotated from $vcd: $read_log"
   }
+  if {[info exists first_annotated] && $annotated != $first_annotated} {
+    usher_fail "run $name annotates $annotated pins, the first run $first_annotated"
+  }
+  set first_annotated $annotated
   set values [sta::design_power [sta::cmd_scene]]
   if {[llength $values] != 4 * [llength $groups]} {
     usher_fail "design_power returned [llength $values] values"
@@ -129,23 +134,53 @@ foreach {name vcd} $runs {
       {*}[lmap value $power($name,$group) {expr {$value * 1e3}}]]
   }
   report_breakdown $out
-  # Every pin must take its activity from the VCD, none from default activities.
   sta::redirect_string_begin
-  report_activity_annotation
+  report_power
+  puts $out [sta::redirect_string_end]
+  # Every pin must take its activity from the VCD, none from default activities. The one
+  # exception is the router's antenna diodes: the database has them, the simulated netlist
+  # (6_final.v) leaves them out as physical-only cells, and their input takes the activity
+  # of its net's driver.
+  sta::redirect_string_begin
+  report_activity_annotation -report_unannotated
   set annotation [sta::redirect_string_end]
-  puts $out $annotation
   if {![regexp {unannotated +([0-9]+)} $annotation -> unannotated]} {
     usher_fail "no unannotated count in report_activity_annotation: $annotation"
-  } elseif {$unannotated != 0} {
-    usher_fail "run $name: $unannotated pins without VCD activity"
+  }
+  set listing 0
+  set pins {}
+  foreach line [split $annotation \n] {
+    if {[string trim $line] eq "Unannotated pins:"} {
+      set listing 1
+    } elseif {$listing && [regexp {^ +(\S+)$} $line -> pin]} {
+      lappend pins $pin
+    }
+  }
+  if {[llength $pins] != $unannotated} {
+    usher_fail "run $name: $unannotated unannotated pins, [llength $pins] listed: $annotation"
+  }
+  set diode_pins 0
+  set missing {}
+  foreach pin $pins {
+    set inst [[ord::get_db_block] findInst [string range $pin 0 [string last / $pin]-1]]
+    if {$inst ne "NULL" && $inst ne "" && [[$inst getMaster] getType] eq "CORE_ANTENNACELL"} {
+      incr diode_pins
+    } else {
+      lappend missing $pin
+    }
+  }
+  puts $out "  pins without VCD activity: $unannotated, of them antenna diode inputs: $diode_pins"
+  if {[llength $missing] != 0} {
+    usher_fail "run $name: [llength $missing] pins without VCD activity: [lrange $missing 0 19]"
   }
   puts [format "FIGURE power_mw run=%s total=%.4f clock=%.4f sequential=%.4f\
-    combinational=%.4f macro=%.4f leakage=%.4f" $name [expr {$total($name) * 1e3}] \
+    combinational=%.4f macro=%.4f leakage=%.4f pins_vcd=%d diode_pins=%d" $name \
+    [expr {$total($name) * 1e3}] \
     [expr {[lindex $power($name,clock) 3] * 1e3}] \
     [expr {[lindex $power($name,sequential) 3] * 1e3}] \
     [expr {[lindex $power($name,combinational) 3] * 1e3}] \
     [expr {[lindex $power($name,macro) 3] * 1e3}] \
-    [expr {[lindex $power($name,total) 2] * 1e3}]]
+    [expr {[lindex $power($name,total) 2] * 1e3}] $annotated $diode_pins]
 }
 set eight [lindex $runs 0]
 set one [lindex $runs 2]

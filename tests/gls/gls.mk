@@ -23,13 +23,18 @@ GLS_WINDOW := $(ROOT)/tests/gls/gls_power_window.sv
 # Cell timing is not simulated (-gno-specify: zero-delay cells, no timing checks); the
 # SRAM model's FUNCTIONAL body is the one without timing checks.
 GLS_IVERILOG = $(IVERILOG) -gno-specify -DFUNCTIONAL -I$(RTL_INCDIR)
-# Icarus runs this netlist at about 230 cycles a second with one sample every 8 cycles and
-# at about 20 with one every 2, so gls_smoke has one channel (about 15 minutes) and the
-# eight-channel power run takes about half an hour.
+# Icarus speed on the synthesized netlist, shared 8-core machine: gls_smoke (one sample every
+# 8 cycles) 230 to 930 cycles a second by load, 4 to 15 minutes; the eight-channel power run
+# (one sample every 2 cycles, VCD open for half of it) about 100 cycles a second, 7 minutes
+# for 40,000 cycles, the one-channel run under a minute. The routed netlist adds the clock
+# tree and repair buffers and runs slower; the limit leaves room for a loaded machine.
 GLS_TIMEOUT ?= 10800
 # Power runs: the VCD window opens GLS_POWER_START cycles after the start, once the loops
 # of the enabled channels left their initial values, and is GLS_POWER_CYCLES long in both
-# runs (about 16 bit periods at 64 kbit/s); the channels are still acquiring then.
+# runs: 16 bit periods at 64 kbit/s (1,250 cycles each), 32 loop updates per channel, while
+# the channels still acquire. The activity repeats with the 16-cycle multiplexer frame and
+# the half-bit strobes, so a window of a few bit periods already samples it fairly; the
+# default is kept because the runs take minutes, not hours, at this length.
 GLS_POWER_START ?= 20000
 GLS_POWER_CYCLES ?= 20000
 GLS_POWER_SCENARIOS := eight one
@@ -89,15 +94,37 @@ gls-xprop: gls-xprop-synth gls-xprop-routed
 gls-xprop-synth gls-xprop-routed: gls-xprop-%: $(GLS_BUILD)/%/tb_gls_xprop.vvp
 	$(call GLS_RUN,gls_xprop_$*,$(VVP) -n $<)
 
+# The window of the power runs as a prerequisite: a VCD dumped with other settings is run
+# again, so that both runs always share one window.
+$(GLS_BUILD)/power_window.txt: FORCE_GLS_NETLIST
+	@mkdir -p $(dir $@)
+	@echo "start=$(GLS_POWER_START) cycles=$(GLS_POWER_CYCLES)" > $@.tmp
+	@cmp -s $@.tmp $@ && rm $@.tmp || mv $@.tmp $@
+
 # Each power run stops at the end of its VCD window (gls_power_window.sv), which must be
-# reached: a run that ends before it leaves no PASS line of gls_power_window.
-$(GLS_BUILD)/power_%.vcd: $(GLS_BUILD)/routed/tb_top.vvp $(GLS_BUILD)/power_%/expected.txt
+# reached: a run that ends before it leaves no PASS line of gls_power_window. The VCD is
+# written beside its name and moved there only when the run passed, so that a failed or
+# interrupted run never leaves a VCD that make takes for done.
+$(GLS_BUILD)/power_%.vcd: $(GLS_BUILD)/routed/tb_top.vvp $(GLS_BUILD)/power_%/expected.txt \
+    $(GLS_BUILD)/power_window.txt
+	@rm -f $@ $@.part
 	$(call GLS_RUN,gls_power_$*,$(VVP) -n $< $$(cat $(GLS_BUILD)/power_$*/plusargs.txt) \
-	    +vcd_file=$@ +vcd_start=$(GLS_POWER_START) +vcd_cycles=$(GLS_POWER_CYCLES))
+	    +vcd_file=$@.part +vcd_start=$(GLS_POWER_START) +vcd_cycles=$(GLS_POWER_CYCLES))
 	@grep -q '^PASS gls_power_window' $(RESULTS)/gls_power_$*.log \
 	    || { echo "FAIL gls_power_$*: the run ended before its VCD window closed"; exit 1; }
+	@test -s $@.part || { echo "FAIL gls_power_$*: no VCD $@.part"; exit 1; }
+	@mv $@.part $@
+
+# Both windows must carry the same samples in the same cycles (gls_power_window's load line:
+# sample count and slot sum); only the enables differ.
+GLS_POWER_LOADS = $(foreach run,$(GLS_POWER_SCENARIOS),"$$(grep -h '^FIGURE gls_power_window_load' \
+    $(RESULTS)/gls_power_$(run).log)")
 
 power: $(addprefix $(GLS_BUILD)/power_,$(addsuffix .vcd,$(GLS_POWER_SCENARIOS)))
+	@loads=($(GLS_POWER_LOADS)); \
+	    if [ -z "$${loads[0]}" ] || [ "$${loads[0]}" != "$${loads[1]}" ]; then \
+	        echo "FAIL power: the runs' windows differ in load: $${loads[*]}"; exit 1; fi; \
+	    echo "power: both windows $${loads[0]#FIGURE gls_power_window_load }"
 	USHER_POWER_SCOPE=tb_top/u_dut/u_netlist \
 	    USHER_POWER_RUNS="$(foreach run,$(GLS_POWER_SCENARIOS),$(run) $(GLS_BUILD)/power_$(run).vcd)" \
 	    $(ORFS) run RUN_SCRIPT=$(ROOT)/flow/power.tcl RUN_LOG_NAME_STEM=usher_power

@@ -1,7 +1,8 @@
 // Reset from an unknown state on a gate-level netlist: every register and the SRAM start at X
 // (Icarus's initial value), every input but clk and rst is X through reset and idle after it.
 // gls_xcheck (second top level) stops the run on any unknown control output after reset; this
-// bench checks that both ready outputs rise and reports the edge where the outputs came known.
+// bench checks that the outputs are known from the first edge after reset and that both ready
+// outputs rise, and reports the edge from which the outputs stay known.
 `timescale 1ns / 1ps
 module tb_gls_xprop;
 
@@ -75,6 +76,13 @@ module tb_gls_xprop;
       errors = errors + 1;
     end
     repeat (IDLE_CYCLES) @(posedge clk);
+    // gls_xcheck already stops the run on an unknown output after reset; this bench does not
+    // rely on it being elaborated.
+    if (known_cycle < 0 || known_cycle > RESET_CYCLES) begin
+      $display("ERROR tb_gls_xprop: control outputs not known from the first edge after reset",
+               " on (known from edge %0d, reset edges %0d)", known_cycle, RESET_CYCLES);
+      errors = errors + 1;
+    end
     $display("FIGURE gls_xprop outputs_known_at_edge=%0d reset_edges=%0d", known_cycle,
              RESET_CYCLES);
     if (errors == 0) begin
