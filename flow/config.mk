@@ -41,3 +41,16 @@ export CORE_AREA = 20 20 1480 1480
 
 # The platform grid plus Metal5 straps over the macro to its Metal4 supply pins.
 export PDN_TCL = $(USHER_ROOT)/flow/pdn.tcl
+
+# Detailed routing: a first run with the platform's settings left 28,049 router faults
+# after its first pass (Metal2 spacing and shorts at the cells' pins) and was still far
+# from clean after the next. Two sites of padding either side of each cell in global
+# placement and one in detailed placement give the router room at the pins; the global
+# router reserves more of each layer (flow/fastroute.tcl).
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export FASTROUTE_TCL = $(USHER_ROOT)/flow/fastroute.tcl
+
+# Hold repair aims 0.1 ns above zero: after clock-tree synthesis the fast corner held by
+# only 0.03 ns, and routed parasitics move the figures.
+export HOLD_SLACK_MARGIN = 0.1

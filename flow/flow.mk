@@ -27,7 +27,7 @@ ORFS_MOD = $(call ORFS_FOR,$(ROOT)/flow/usher_mod)
 # list, the settings or the constraints starts the block's flow from scratch through its
 # stamp.
 FLOW_INPUTS = $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh) $(ROOT)/rtl/usher_demod.f \
-	$(ROOT)/flow/config.mk $(ROOT)/flow/constraint.sdc $(ROOT)/flow/pdn.tcl
+	$(ROOT)/flow/config.mk $(ROOT)/flow/constraint.sdc $(ROOT)/flow/pdn.tcl $(ROOT)/flow/fastroute.tcl
 FLOW_STAMP = $(FLOW_WORK)/synth_inputs.stamp
 MOD_FLOW_INPUTS = $(wildcard $(ROOT)/rtl/*.v $(ROOT)/rtl/*.vh) $(ROOT)/rtl/usher_mod.f \
 	$(ROOT)/flow/usher_mod/config.mk $(ROOT)/flow/usher_mod/constraint.sdc
