@@ -2,7 +2,8 @@
 # harness and parameter set, in parallel; each prints a PASS or FAIL line. Anything but a
 # finished proof (a failed property, an undecided or crashed engine, the time limit) fails.
 # Not part of TESTS. The harnesses and .sby files are in tests/formal/, the issue-stage
-# reference model in tests/checkers/usher_issue_model.sv.
+# reference model in tests/checkers/usher_issue_model.sv. The frame buffer and frame out
+# are proved at one channel by PDR and at 2, 3 and 8 channels by k-induction.
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_DIR := $(ROOT)/tests/formal
@@ -11,7 +12,9 @@ SBY := sby
 FORMAL_TIMEOUT ?= 900
 
 # run name: .sby file and task (empty for a file without tasks)
-FORMAL_RUNS := frame_sync ctrl frame_buffer frame_out fifo_depth1 fifo_depth2 fifo_depth3 fifo_depth4
+FRAME_CHANNEL_TASKS := ch2_len2 ch2_len5 ch3_len5 ch8_len5
+FORMAL_RUNS := frame_sync ctrl frame_buffer frame_out fifo_depth1 fifo_depth2 fifo_depth3 fifo_depth4 \
+    $(addprefix frame_buffer_,$(FRAME_CHANNEL_TASKS)) $(addprefix frame_out_,$(FRAME_CHANNEL_TASKS))
 formal_sby_frame_sync := frame_sync.sby
 formal_sby_ctrl := ctrl.sby
 formal_sby_frame_buffer := frame_buffer.sby
@@ -24,6 +27,22 @@ formal_sby_fifo_depth3 := fifo.sby
 formal_task_fifo_depth3 := depth3
 formal_sby_fifo_depth4 := fifo.sby
 formal_task_fifo_depth4 := depth4
+formal_sby_frame_buffer_ch2_len2 := frame_buffer_channels.sby
+formal_task_frame_buffer_ch2_len2 := ch2_len2
+formal_sby_frame_buffer_ch2_len5 := frame_buffer_channels.sby
+formal_task_frame_buffer_ch2_len5 := ch2_len5
+formal_sby_frame_buffer_ch3_len5 := frame_buffer_channels.sby
+formal_task_frame_buffer_ch3_len5 := ch3_len5
+formal_sby_frame_buffer_ch8_len5 := frame_buffer_channels.sby
+formal_task_frame_buffer_ch8_len5 := ch8_len5
+formal_sby_frame_out_ch2_len2 := frame_out_channels.sby
+formal_task_frame_out_ch2_len2 := ch2_len2
+formal_sby_frame_out_ch2_len5 := frame_out_channels.sby
+formal_task_frame_out_ch2_len5 := ch2_len5
+formal_sby_frame_out_ch3_len5 := frame_out_channels.sby
+formal_task_frame_out_ch3_len5 := ch3_len5
+formal_sby_frame_out_ch8_len5 := frame_out_channels.sby
+formal_task_frame_out_ch8_len5 := ch8_len5
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.v $(FORMAL_DIR)/*.sby) \

@@ -1,8 +1,8 @@
 // Formal harness of usher_frame_buffer: a generator of the pipeline's word events (data
-// words, sum2, sum1 in order per channel, cfg releases; any timing), a reader that takes one
-// descriptor at a time, reads at any time and frees that frame's page, and the properties of
-// the specification (Pages, Write queue and the SRAM port), in its order of events: a page
-// freed in the cycle of a frame's word 0 is free for it.
+// words, then the frame's end event, per channel; cfg releases; any timing), a reader that
+// takes one descriptor at a time, reads at any time and frees its page, the properties of the
+// specification (Pages, Write queue and the SRAM port) in its order of events (a page freed
+// in the cycle of a frame's word 0 is free for it) and the invariants that make them inductive.
 module formal_frame_buffer #(
     parameter CHANNELS = 1,
     parameter MAXLEN   = 2
@@ -30,8 +30,10 @@ module formal_frame_buffer #(
 
   formal_clock_toggle u_toggle (.clk(clk));
 
-  // Word generator: each channel walks k = 0 .. N + 1 (N data words, sum2, sum1); a cfg
-  // release restarts it at word 0.
+  // Word generator: each channel walks k = 0 .. N + 1 (N data words, an event without data,
+  // then the end event that commits the frame); a cfg release restarts it at word 0. Events
+  // without data (sum2, sum1) change nothing in the frame buffer, so one of them, at any
+  // timing, stands for all.
   reg [LEN_W:0] word_k_reg[0:CHANNELS-1];
   wire [CH_INDEX_W-1:0] word_ch = word_channel[CH_INDEX_W-1:0];
   wire [LEN_W-1:0] word_len = frame_len_all[word_ch*LEN_W+:LEN_W];
@@ -192,6 +194,8 @@ module formal_frame_buffer #(
 
   wire [RAM_ADDR_W-1:0] queued_address = dut.write_address;
   wire queued_page = queued_address[WORD_IDX_W];
+  // A queued word's address is {channel, page, word index} of its own channel's page
+  wire [RAM_ADDR_W-1:0] expect_address = (word_ch * 2 + expect_page) * PAGE_WORDS + word_index;
   wire [1:0] queued_page_state = queued_page ? word_page1 : word_page0;
   integer count_index;
   reg [4:0] full_count;
@@ -235,7 +239,8 @@ module formal_frame_buffer #(
   assert property (@(posedge clk) !check || !dut.word_write || (queued_page_state != 2'd2));
   fb_words_of_taken_frames_only :
   assert property (@(posedge clk)
-      !check || (dut.word_write == expect_write) && (!expect_write || (queued_page == expect_page)));
+      !check || (dut.word_write == expect_write) &&
+      (!expect_write || (queued_address == expect_address)));
   fb_frame_dropped_whole :
   assert property (@(posedge clk) !check || !(word_dropping && (dut.word_write || dut.desc_push)));
   fb_overrun_at_drop :
@@ -246,5 +251,114 @@ module formal_frame_buffer #(
   assert property (@(posedge clk) !check || !(dut.desc_push && !dut.desc_push_ready));
   fb_desc_count_within_pages :
   assert property (@(posedge clk) !check || (dut.desc_count + reader_busy_reg <= full_count));
+
+  // Invariants that tie the registers of the frame buffer, its two FIFOs and the reference
+  // together. Each is asserted (proved), never assumed; with them the property set is
+  // inductive, so k-induction closes it at several channels (frame_buffer_channels.sby).
+  localparam DESC_DEPTH = 2 * CHANNELS;
+  localparam DESC_PTR_W = $clog2(DESC_DEPTH);
+  localparam DESC_LEVEL_W = $clog2(DESC_DEPTH + 1);
+  localparam DESC_W = CH_INDEX_W + 1 + LEN_W + 1;
+  localparam WQ_DEPTH = (CHANNELS > 2) ? CHANNELS : 2;
+  localparam WQ_LEVEL_W = $clog2(WQ_DEPTH + 1);
+
+  wire [DESC_PTR_W-1:0] desc_read_ptr = dut.u_desc_fifo.read_ptr_reg;
+  wire [DESC_PTR_W-1:0] desc_write_ptr = dut.u_desc_fifo.write_ptr_reg;
+  wire [DESC_LEVEL_W-1:0] desc_level = dut.u_desc_fifo.level_reg;
+  wire [DESC_DEPTH*DESC_W-1:0] desc_entries = dut.u_desc_fifo.entries;
+  wire [WQ_LEVEL_W-1:0] wq_level = dut.u_write_queue.level_reg;
+
+  // The descriptors in the FIFO name a channel in range and its frame length; each FULL
+  // page is named exactly once, by a descriptor in the FIFO or by the reader; no other page
+  // is named.
+  reg [DESC_PTR_W:0] slot_offset;
+  reg [DESC_W-1:0] slot_entry;
+  reg [CH_INDEX_W-1:0] slot_channel;
+  reg slot_page;
+  reg [LEN_W-1:0] slot_length;
+  reg [DESC_LEVEL_W:0] page_holders[0:2*CHANNELS-1];
+  reg desc_entries_ok;
+  reg page_holders_ok;
+  integer slot_index;
+
+  always @* begin
+    desc_entries_ok = 1'b1;
+    for (page_index = 0; page_index < 2 * CHANNELS; page_index = page_index + 1) begin
+      page_holders[page_index] = (reader_busy_reg && (reader_channel_reg * 2 + reader_page_reg
+          == page_index)) ? 1 : 0;
+    end
+    for (slot_index = 0; slot_index < DESC_DEPTH; slot_index = slot_index + 1) begin
+      slot_offset = (slot_index >= desc_read_ptr) ? slot_index - desc_read_ptr :
+          slot_index + DESC_DEPTH - desc_read_ptr;
+      slot_entry = desc_entries[slot_index*DESC_W+:DESC_W];
+      slot_channel = slot_entry[DESC_W-1-:CH_INDEX_W];
+      slot_page = slot_entry[LEN_W+1];
+      slot_length = slot_entry[1+:LEN_W];
+      if (slot_offset < desc_level) begin
+        if ((slot_channel >= CHANNELS) ||
+            (slot_length != frame_len_all[slot_channel*LEN_W+:LEN_W])) begin
+          desc_entries_ok = 1'b0;
+        end
+        for (page_index = 0; page_index < 2 * CHANNELS; page_index = page_index + 1) begin
+          if (slot_channel * 2 + slot_page == page_index) begin
+            page_holders[page_index] = page_holders[page_index] + 1;
+          end
+        end
+      end
+    end
+    page_holders_ok = !reader_busy_reg || (reader_channel_reg < CHANNELS);
+    for (page_index = 0; page_index < 2 * CHANNELS; page_index = page_index + 1) begin
+      if (page_holders[page_index] != ((ref_page_reg[page_index] == 2'd2) ? 1 : 0)) begin
+        page_holders_ok = 1'b0;
+      end
+    end
+  end
+
+  // Per channel: the word counter stays inside the frame; a channel has a page in FILL
+  // exactly while a frame that was not dropped is being written, and the reference's fill
+  // page is that page; the design's drop state is the reference's.
+  reg channels_ok;
+  reg [1:0] fill_pages;
+  always @* begin
+    channels_ok = 1'b1;
+    for (channel_index = 0; channel_index < CHANNELS; channel_index = channel_index + 1) begin
+      fill_pages = (ref_page_reg[2*channel_index] == 2'd1) +
+          (ref_page_reg[2*channel_index+1] == 2'd1);
+      if (word_k_reg[channel_index] > frame_len_all[channel_index*LEN_W+:LEN_W] + 1) begin
+        channels_ok = 1'b0;
+      end
+      if (ref_dropping_reg[channel_index] && (word_k_reg[channel_index] == 0)) begin
+        channels_ok = 1'b0;
+      end
+      if ((fill_pages != 0) !=
+          ((word_k_reg[channel_index] != 0) && !ref_dropping_reg[channel_index])) begin
+        channels_ok = 1'b0;
+      end
+      if ((fill_pages > 1) || ((fill_pages == 1) &&
+          (ref_page_reg[2*channel_index+ref_fill_page_reg[channel_index]] != 2'd1))) begin
+        channels_ok = 1'b0;
+      end
+      if (dut.drop_reg[channel_index] != ref_dropping_reg[channel_index]) begin
+        channels_ok = 1'b0;
+      end
+    end
+  end
+
+  fb_inv_desc_fifo_state :
+  assert property (@(posedge clk)
+      !check || (desc_level <= DESC_DEPTH) && (desc_read_ptr < DESC_DEPTH) &&
+      (desc_write_ptr == ((desc_read_ptr + desc_level) % DESC_DEPTH)) &&
+      (dut.u_desc_fifo.s_ready_reg == (desc_level != DESC_DEPTH)) &&
+      (dut.u_desc_fifo.m_valid_reg == (desc_level != 0)));
+  fb_inv_write_queue_state :
+  assert property (@(posedge clk) !check || (wq_level <= WQ_DEPTH) &&
+      (dut.u_write_queue.s_ready_reg == (wq_level != WQ_DEPTH)) &&
+      (dut.u_write_queue.m_valid_reg == (wq_level != 0)));
+  fb_inv_desc_entries :
+  assert property (@(posedge clk) !check || desc_entries_ok);
+  fb_inv_page_holders :
+  assert property (@(posedge clk) !check || page_holders_ok);
+  fb_inv_channels :
+  assert property (@(posedge clk) !check || channels_ok);
 
 endmodule
