@@ -32,6 +32,11 @@ tests/gls/usher_demod_gls.sv     the RTL's parameters and ports around a netlist
 tests/gls/gls_xcheck.sv          checks the control outputs for X after reset
 tests/gls/tb_gls_xprop.sv        reset from an unknown state with unknown inputs
 tests/gls/gls_power_window.sv    the VCD window of a power run
+tests/gls/gls_mod.mk             the ``gls-mod`` targets of usher_mod
+tests/gls/usher_mod_gls.sv       usher_mod's parameters and ports around its netlist
+tests/gls/gls_mod_xcheck.sv      checks usher_mod's control outputs and samples for X
+tests/gls/tb_gls_mod_xprop.sv    usher_mod reset from an unknown state, then a start
+tests/gls/gen_gls_mod.py         usher_mod's gate-level vectors, from its cycle model
 tests/cases/gls_*.json           the gate-level scenarios (smoke, power_eight, power_one)
 ===============================  ==========================================================
 
@@ -45,6 +50,7 @@ How to run
    make synth                  # usher_demod: synthesis and its slow-corner report
    make pnr                    # both blocks: pnr-demod, then pnr-mod
    make gls-synth gls-routed gls-xprop power     # after make pnr
+   make gls-mod                # usher_mod, after make pnr-mod
 
 Everything the flow writes lands under ``$(BUILD)/flow`` (``build/flow`` unless ``BUILD``
 is given), one results, reports and logs folder per block; the gate-level builds and
@@ -203,6 +209,48 @@ top-level scenario runs at gate level; the run limit is ``GLS_TIMEOUT`` = 3 hour
 The checkers bound into the RTL (tests/checkers/) do not run: they name RTL registers and
 Icarus has no ``bind``.
 
+usher_mod
+---------
+
+``make gls-mod`` runs the four targets below with ``make -k`` and fails if any fails. The
+netlists are ``1_2_yosys.v`` and ``6_final.v`` of the usher_mod flow folder, as ``make
+pnr-mod`` leaves them (a missing one is a FAIL that names it), compiled as above with the
+model of its SRAM macro, RM_IHPSG13_1P_256x16_c2_bm_bist. ``tests/gls/usher_mod_gls.sv``
+wraps the renamed netlist (``usher_mod_netlist``) under the RTL's name, parameters and
+ports, so that the block's top-level bench ``tests/mod/tb_mod.sv`` runs on it unchanged.
+``gls_mod_xcheck`` runs beside each bench and stops the run if a control output (every
+valid and ready output, ``active`` and the three sticky flags: s_cfg_ready, s_dat_ready,
+m_smp_valid, active, err_cfg, err_underrun, err_late) is X at a rising edge with ``rst``
+low after the first reset, or ``m_smp_data`` is X while ``m_smp_valid`` is high.
+
+=====================  ==========================================================================
+target                 run
+=====================  ==========================================================================
+gls-mod-synth          tb_mod on the synthesized netlist with the vectors of
+                       ``tests/gls/gen_gls_mod.py`` (seed ``gls-mod``): the inputs and the
+                       cycle model's outputs of 520,992 cycles at the default parameters, every
+                       output the model defines compared in every cycle. 64 kbit/s, one data
+                       word per frame; five frames sent in full (three of s_dat words, the
+                       second with sink stalls and err_late, one idle frame with err_underrun,
+                       one PRBS-23 frame, inverted, at a clipping gain), then a rejected write
+                       (err_cfg), two PRBS-15 starts and a reset in operation between them
+gls-mod-routed         the same on the routed netlist
+gls-mod-xprop-synth    ``tb_gls_mod_xprop`` on the synthesized netlist: every register and the
+                       SRAM start at X, every input but clk and rst is X through 8 reset
+                       cycles and idle after them; the bench checks that the control outputs
+                       are known from the last reset edge on and at their reset values, that
+                       both ready outputs are high 4 cycles after reset, and that a PRBS-15
+                       start then gives 320 known samples with ``active`` high and no flag set
+gls-mod-xprop-routed   the same on the routed netlist
+=====================  ==========================================================================
+
+The logs and verdicts are ``$(BUILD)/results/gls_mod_synth``, ``gls_mod_routed``,
+``gls_mod_xprop_synth`` and ``gls_mod_xprop_routed``; the builds go to ``$(BUILD)/gls_mod``.
+The usher_mod netlist is small: on the loaded machine Icarus ran the vectors in 43 to 110 s
+on the synthesized netlist and 53 s on the routed one (about 5,000 to 12,000 cycles a
+second); the run limit ``GLS_MOD_TIMEOUT`` is 2 hours. The bound usher_mod checker does not
+run, for the reasons above.
+
 Power acceptance (make power)
 =============================
 
@@ -272,7 +320,26 @@ On that synthesized netlist:
 * ``make gls-xprop-synth``: PASS, every control output known from the first reset edge
   on, both ready outputs high 4 cycles after reset.
 
-Not measured yet on the current RTL: ``make pnr`` (both blocks), ``gls-routed``,
+usher_mod, on its current RTL at the default parameters: ``make pnr-mod`` (its check
+printed these figures) and ``make gls-mod`` on the netlists of that run:
+
+==========================================  ==================================================
+figure                                      value
+==========================================  ==================================================
+setup slack, slow / fast corner             +3.061 ns / +6.748 ns, no failing endpoint
+hold slack, slow / fast corner              +0.310 ns / +0.113 ns, no failing endpoint
+router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0)
+cells, flops, clock gates, SRAM macros      5,100, 319, 10, 1 (RM_IHPSG13_1P_256x16_c2_bm_bist)
+standard-cell area, SRAM area, die          64,007 um2, 28,127 um2, 313,600 um2
+``gls-mod-synth``, ``gls-mod-routed``       PASS each: 520,992 cycles, 32,506 samples and 6
+                                            cfg writes as the model, 0 mismatches; 5 frames
+                                            in full; 520,986 edges checked for X
+``gls-mod-xprop-synth``, ``-routed``        PASS each: control outputs known from reset edge
+                                            0 of 8 on, both ready outputs high 4 cycles after
+                                            reset, 320 known samples after the start
+==========================================  ==================================================
+
+Not measured yet on the current RTL: ``make pnr-demod``, ``gls-routed``,
 ``gls-xprop-routed`` and ``make power``; the sign-off figures (area, cell
 count, worst setup and hold slack per corner, clock-gate count, router DRC) and both
 power figures with their ratio come from ``make pnr`` and ``make power`` and go into this
