@@ -137,7 +137,9 @@ m_frm_channel          out  4                channel of the frame
 m_frm_data             out  16               data word (first transmitted bit in bit 15)
 m_frm_first            out  1                first data word of a frame
 m_frm_last             out  1                last data word of a frame
-m_frm_sum_ok           out  1                on the last word: Fletcher-32 matched; 0 elsewhere
+m_frm_sum_ok           out  1                on the last word: Fletcher-32 matched and the
+                                             next sync word matched in the same polarity
+                                             (section 6, frame close); 0 elsewhere
 err_input              out  1                sticky: bad sample channel or rejected cfg write
 err_overrun            out  1                sticky: a whole frame was dropped on overrun
 err_clear              in   1                clears both sticky flags (a set in the same
@@ -174,7 +176,7 @@ A frame on m_frm (N = 3, sink stalls once)::
    m_frm_data   ---< w0 >< w1       >< w2>-
    m_frm_first  ___/‾‾‾‾\_______________
    m_frm_last   _________________/‾‾‾‾\_
-   m_frm_sum_ok _________________/‾‾‾‾\_   (only when the checksum matched)
+   m_frm_sum_ok _________________/‾‾‾‾\_   (only when the frame closed good, section 6)
 
 The words of one frame go out contiguously: after ``first``, no word of another
 frame appears before ``last``.
@@ -243,10 +245,18 @@ accepted after a sample never applies before it.) Each cycle the oldest entry
 (the head) is examined in this order:
 
 1. a cfg write is held for this channel and the head was accepted in the same
-   cycle as that cfg's handshake or later: wait.
+   cycle as that cfg's handshake or later: wait, unless the write applies in this
+   cycle (4.3). Then the head goes on to rule 2 as if the write had applied: with the
+   written enable, and at rule 4 with the restart flag set. So a write never holds
+   up the sample stream beyond the cycle in which it applies, and s_smp_ready
+   drops only where a channel repeats within the pipeline depth, as the
+   requirements allow.
 2. channel disabled: removed silently; nothing else loads.
 3. a sample of the channel occupies P1 .. P6: wait (hazard).
-4. otherwise: enters P1 with the channel's restart flag, which is cleared.
+4. otherwise: enters P1 with the channel's restart flag, which is cleared (a
+   head that enters P1 in the cycle its channel's write applies carries restart
+   = 1; the flag that the apply sets is cleared one cycle later, when that sample
+   sits in P1, as for any restart sample).
 
 A sample accepted in the same cycle as a cfg handshake is ordered after that cfg.
 The issue stage keeps the in-flight scoreboard (valid and channel of P1 .. P9)
@@ -268,15 +278,41 @@ enable = 0                                           held; applies as disable
 enable = 1, 1 <= frame_len <= MAXLEN,                held; applies as enable with the new
 BIT_RATE_MIN <= bit_rate <= BIT_RATE_MAX             settings
 enable = 1, frame_len = 0 or > MAXLEN, or bit_rate   err_input set; held; applies as
-outside [BIT_RATE_MIN, BIT_RATE_MAX]                 disable (the channel is left disabled)
+outside [BIT_RATE_MIN, BIT_RATE_MAX], or a sync      disable (the channel is left disabled)
+word that fails the sync-word check (below)
 ===================================================  ======================================
+
+Sync-word check. For an offset k, let d_k = ``popcount(S[31-k:0] xor S[31:k])`` be
+the number of the 32 - k overlapping bits in which the sync word S differs from itself
+shifted by k bits (d_1 counts its transitions). A window k bits early or late holds
+those 32 - k bits of S and k line bits, so it differs from S in d_k to d_k + k bits.
+An enabling write is accepted only if, for every k = 1 .. SYNC_CHECK_OFFSETS (8)::
+
+   SYNC_ERRS < d_k   and   d_k + k < 32 - SYNC_ERRS
+
+Then no window 1 to 8 bits off can match S in either polarity, whatever the line bits
+are. So a frame sync that slips by a bit of timing meets a miss at the next sync word
+and the frame close (section 6) catches the frame, and SCAN cannot lock a few bits off
+on the word's own pattern. A word that fails would let a frame shifted by k bits, and
+complemented after an inverted hit, close good, because Fletcher-32 still matches a
+complemented frame and often a shifted one (a one-bit shift nearly doubles every word
+modulo 65535); in the receiver model 0x33333333 (d_4 = 0) locked 4 bits off on a clean
+line and delivered 250 of 1,267 frames marked good that were not the ones sent.
+0x1ACFFC1D and 0xFE6B2840 pass at every SYNC_ERRS (smallest d_k for k <= 8: 11 and 9);
+0x0000FFFF (d_1 = 1), 0x55555555 (d_1 + 1 = 32), 0x0F0F0F0F (d_8 = 0) and 0x33333333
+fail at SYNC_ERRS >= 1 (the first only there; the others at every SYNC_ERRS); of random words, about 0.01 % fail at SYNC_ERRS = 2 and 16 % at 7. The check ends at 8
+bits: timing slips are single bits (5.8), and a word whose pattern repeats only after 9
+to 16 bits can lock that far off only if the k line bits before three sync words in a
+row agree with it within SYNC_ERRS - d_k (about 2 % per frame for k = 12, d_k = 0); a
+word should have low autocorrelation away from zero offset, as the standard ones do.
 
 The held write applies in the first cycle in which its channel has no sample in
 P1 .. P9 and the before-count is zero. Applying it, in one clock edge:
 
 * writes the channel's settings (enable, bit_rate, five shifts, sync word,
   frame length) and sets its restart flag;
-* releases the channel's partly filled frame-buffer page (never committed) and
+* releases the channel's frame-buffer page in FILL (a frame being filled, or one
+  whose words are all in but whose slot has not closed: never committed) and
   clears its drop state;
 * clears lock[c].
 
@@ -285,7 +321,8 @@ Reset disables every channel and empties the holding register.
 
 The restart flag is control state. It makes the channel's next sample use the
 initial context of every partition (table in 4.4) instead of the stored one, and
-is cleared when that sample enters P1. Context itself is never reset.
+is cleared in the cycle after that sample enters P1, while it sits in the P1 register
+(4.2). Context itself is never reset.
 
 4.4 Context partitions
 ----------------------
@@ -322,7 +359,8 @@ D          polarity               1              data inversion                 
 D          bit_count              FRAME_CNT_W    bits since sync word end        0
 D          miss_count             4              consecutive misses              0
 D          sum1, sum2             16 each        Fletcher sums                   0
-D          sum2_match             1              received sum2 matched           0
+D          check_match            1              received checksum words         0
+                                                 matched so far (section 6)
 =========  =====================  =============  ==============================  =====================
 
 For 8 channels the context is 8 x 325 = 2,600 bits of flops (A 87, B 75, C 78,
@@ -370,12 +408,16 @@ advance, every sample::
 
 ::
 
-   mix_i = (x * dco_cos + 1024) >>> 11
-   mix_q = (-(x * dco_sin) + 1024) >>> 11
+   mix_i = min((x * dco_cos + 1024) >>> 11, 2^(SMP_W-1) - 1)
+   mix_q = min((-(x * dco_sin) + 1024) >>> 11, 2^(SMP_W-1) - 1)
 
 The products are exact (SMP_W + 12 bits); the negation is applied to the exact
-product before rounding. Both results fit SMP_W bits signed
-(abs(dco) <= 2047 < 2^11), so no saturation is needed.
+product before rounding. Before the limit both results lie in [-2^(SMP_W-1),
+2^(SMP_W-1)] (abs(dco) <= 2047 < 2^11). The one value outside SMP_W bits is
++2^(SMP_W-1): with x = -2^(SMP_W-1) the rounding offset lifts x * dco / 2^11 to it
+when |dco| is close to 2047 and SMP_W < 12 (at SMP_W = 8 every |dco| >= 2040; at
+SMP_W = 12 and above x * 2047 / 2^11 = 2^(SMP_W-1) - 2^(SMP_W-12) stays below it). It is limited to 2^(SMP_W-1) - 1, a one-LSB saturation that only widths
+below the default can reach; the lower end needs none.
 
 5.3 Bit NCO (usher_bit_nco)
 ---------------------------
@@ -709,18 +751,50 @@ Fletcher-32 over the data words (sums from 0 at k = 0)::
    m(v)       = v mod 65535     (65535 -> 0)
    k = 0:     sum1 = m(w),            sum2 = sum1
    0 < k < N: sum1 = m(sum1 + w),     sum2 = m(sum2 + sum1)      (sum1 is the new sum1)
-   k = N:     sum2_match = (m(w) == sum2)
-   k = N + 1: sum_ok = sum2_match and (m(w) == sum1)
+   k = N:     check_match = (m(w) == sum2)
+   k = N + 1: check_match = check_match and (m(w) == sum1)
 
-A frame with a bad checksum is delivered with sum_ok low and is never marked
-good. The 16-bit additions are done in 17 bits and reduced by one conditional
+The 16-bit additions are done in 17 bits and reduced by one conditional
 subtraction of 65535.
+
+Frame close. A frame is not closed at its sum1 word but at the frame boundary that
+ends its slot, 32 bits later, when the next sync word has been judged. At a frame
+boundary with fs_state = LOCK (before the bit) the frame of the slot closes with::
+
+   sum_ok = check_match and (errs <= E)
+
+so a frame is marked good only if its checksum words matched *and* the next sync
+word matched in the polarity the frame was read with. An inverted hit (a cycle slip)
+and a miss close the frame with sum_ok low, and so does the miss that returns the
+channel to SCAN at MISS_LIMIT. The reason is the 180 degree ambiguity: Fletcher-32
+modulo 65535 cannot see a frame whose every word is complemented (m(65535 - w) =
+65535 - m(w), so both sums and both received checksum words are complemented
+together). A Costas cycle slip during a frame's own sync word (a miss, and the
+flywheel slot that follows is read with the old polarity) or during its last E
+bits (still a hit) inverts the whole frame, checksum included; the sync word after
+the frame is then inverted too, so the close marks the frame bad. A slip during the
+data inverts the tail of the frame and the next sync word alike. A slip during the
+next sync word leaves the frame intact: in its first E bits it makes an inverted
+hit, and in the middle a miss, both of which cost the intact frame its good mark;
+in its last E bits it is a hit, the frame keeps its mark, and the frame after it,
+now complemented, is caught at its own close. The rule covers one slip per frame
+slot: two slips, one in a frame's sync word and one between the end of its sum1
+word and the E-th bit of the next sync word, leave a complemented frame confirmed (4 of 925 such pairs in the receiver
+model). The price: every frame goes out 32 bit periods
+later than its sum1 word, and a good frame whose next sync word has more than E bit
+errors goes out with sum_ok low (at 6 dB Eb/N0, a bit error rate of 2.4e-3, about
+7e-5 of the frames).
+
+A frame with a bad checksum, or not confirmed by its next sync word, is delivered
+with sum_ok low and is never marked good. A frame whose slot has not closed when a
+cfg write to its channel applies is never delivered (4.3); a frame slot that ends in
+SCAN, CHECK or VERIFY has no frame (nothing was delivered in it).
 
 7. Frame buffer, output and status (usher_frame_buffer, usher_frame_out, usher_status)
 ======================================================================================
 
-Store and forward: a frame goes out only after its sum1 word is in, so a
-truncated frame is never sent. Each channel owns two pages of PAGE_WORDS words
+Store and forward: a frame goes out only after it has closed (section 6, at the
+boundary after its sum1 word), so a truncated frame is never sent. Each channel owns two pages of PAGE_WORDS words
 in one ``usher_ram_1p`` of RAM_DEPTH x 16 (4096 x 16 for the defaults, one
 IHP SG13G2 single-port macro), addressed ``{channel, page, word index}``.
 
@@ -740,7 +814,7 @@ data word k = 0          take the lowest FREE page: FILL, queue the word. No FRE
 data word 0 < k < N      not dropped: queue the word for the FILL page. Write queue full
                          (7.2): the FILL page becomes FREE and the whole frame is dropped
                          (drop state set, err_overrun set)
-sum1 word (end)          not dropped: page becomes FULL; push descriptor
+frame close (section 6)  not dropped: page becomes FULL; push descriptor
                          {channel, page, N, sum_ok}; drop state cleared
 cfg applied              the FILL page (if any) becomes FREE; drop state cleared
 last word accepted       frame out frees the page (FULL -> FREE)
@@ -768,7 +842,8 @@ every cycle without a read (between frames, and while the sink stalls).
 Bound. A channel's samples are at least 7 cycles apart (hazard rule) and a word
 takes 16 bits of at least 2^PHASE_W / (BIT_RATE_MAX + 512 · 2^(PHASE_W-24)) = 77.9
 samples each, so a channel's word events are at least 7 x 1,247 = 8,729 cycles
-apart. While any entry waits, frame out reads words of one frame only (at most
+apart (a frame close, at the boundary, is 32 bits after the sum1 word and 16 bits
+before the next frame's word 0). While any entry waits, frame out reads words of one frame only (at most
 MAXLEN <= 1,024 reads), so in any 8,729 cycles the queue drains in more than 7,700
 cycles and takes at most 2 x CHANNELS words: it empties long before a channel's next
 word. It therefore never holds two words of one channel, and WQ_DEPTH entries
@@ -935,13 +1010,19 @@ usher_frame_sync #(MAXLEN, SYNC_ERRS, MISS_LIMIT)
    ``word_data[16]``, ``word_first`` (k = 0), ``word_is_data`` (k < N),
    ``word_is_sum2`` (k = N), ``word_is_sum1`` (k = N + 1), ``lock_next``,
    ``frame_boundary`` (a frame boundary of section 6, with bit_valid),
-   ``sync_errors[SYNC_ERR_W]`` (meaningful with frame_boundary).
+   ``sync_errors[SYNC_ERR_W]`` (meaningful with frame_boundary), ``frame_close``
+   (a frame boundary with fs_state = LOCK: the slot's frame closes),
+   ``frame_confirmed`` (errs <= E, the next sync word matched in the same
+   polarity; meaningful with frame_close). A word event and a frame close never
+   fall on the same bit.
 
 usher_fletcher
    in ``word_valid``, ``word_first``, ``word_is_data``, ``word_is_sum2``,
-   ``word_is_sum1``, ``word_data``, ``sum1``, ``sum2``, ``sum2_match`` -> out
-   ``sum1_next``, ``sum2_next``, ``sum2_match_next`` (unchanged unless a word of
-   that kind), ``sum_ok`` (meaningful with word_is_sum1).
+   ``word_is_sum1``, ``word_data``, ``sum1``, ``sum2``, ``check_match``,
+   ``frame_close``, ``frame_confirmed`` -> out ``sum1_next``, ``sum2_next``,
+   ``check_match_next`` (unchanged unless a word of that kind), ``sum_ok``
+   (``frame_close and frame_confirmed and check_match``; meaningful with
+   frame_close).
 
 usher_fifo #(WIDTH, DEPTH) (clocked; DEPTH 1 .. 64)
    ``clk``, ``rst``; ``s_valid``, ``s_ready``, ``s_data[WIDTH]``; ``m_valid``,
@@ -954,7 +1035,8 @@ usher_out_reg #(WIDTH, RESET_W) (clocked; the m_frm and m_sts output registers)
 
 usher_frame_buffer #(CHANNELS, MAXLEN) (clocked)
    in ``word_valid``, ``word_channel[4]``, ``word_index``, ``word_data``,
-   ``word_is_data``, ``word_is_end`` (sum1 word), ``word_sum_ok``,
+   ``word_is_data``, ``word_is_end`` (frame close, a word event without data),
+   ``word_sum_ok``,
    ``frame_len``; ``release_valid``, ``release_channel[4]`` (cfg applied);
    out ``overrun`` (one-cycle pulse);
    descriptor source ``m_desc_valid``, ``m_desc_ready``, ``m_desc_channel[4]``,
@@ -975,17 +1057,19 @@ usher_status (clocked)
 
 usher_issue #(CHANNELS, SMP_W) (clocked)
    s_smp port; ``channel_enable[CHANNELS]``, ``restart_flags[CHANNELS]``;
-   ``cfg_hold``, ``cfg_hold_channel[4]``, ``cfg_accepted`` (the s_cfg
-   handshake, this cycle); out ``cfg_apply_allowed``; out ``issue_valid``,
+   ``cfg_hold``, ``cfg_hold_channel[4]``, ``cfg_hold_enable`` (the enable the
+   held write applies with, after its check), ``cfg_accepted`` (the s_cfg
+   handshake, this cycle); out ``cfg_apply_allowed`` (the held write applies in
+   this cycle when cfg_hold is also high); out ``issue_valid``,
    ``issue_channel[4]``, ``issue_data``, ``issue_restart`` (the P1 register,
    registered), ``bad_channel`` (pulse); out ``stage_valid[PIPE_STAGES]`` and
    ``stage_channel[PIPE_STAGES*4]``: the scoreboard, stage s at bit s-1, the one
    copy of every stage's valid bit and channel number that the pipeline uses.
 
-usher_cfg_store #(CHANNELS, PHASE_W, MAXLEN) (clocked)
+usher_cfg_store #(CHANNELS, PHASE_W, MAXLEN, SYNC_ERRS) (clocked)
    s_cfg port; in ``cfg_apply_allowed``, ``issue_valid``, ``issue_channel``
    (clears the restart flag); out ``cfg_hold``, ``cfg_hold_channel``,
-   ``cfg_accepted``, ``apply_valid``, ``apply_channel``, ``channel_enable``,
+   ``cfg_hold_enable``, ``cfg_accepted``, ``apply_valid``, ``apply_channel``, ``channel_enable``,
    ``restart_flags``, ``cfg_error`` (pulse), and the settings of all channels as
    packed vectors (``bit_rate_all``, ``carrier_kp_all``, ``carrier_ki_all``,
    ``carrier_kf_all``, ``bit_kp_all``, ``bit_ki_all``, ``sync_word_all``,

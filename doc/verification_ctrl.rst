@@ -30,6 +30,9 @@ unit_cfg_store_ch16            16, 28, 1024               Verilator  enable 0/1;
 unit_cfg_store_icarus          as unit_cfg_store          Icarus     channels untouched; restart set and cleared;
 unit_cfg_store_ch1_icarus      as _ch1                    Icarus     registered s_cfg_ready; reset in operation
 unit_cfg_store_ch16_icarus     as _ch16                   Icarus
+unit_cfg_store_sync0           8, 24, 256, SYNC_ERRS=0    Verilator  as unit_cfg_store, at both ends of the
+unit_cfg_store_sync7           8, 24, 256, SYNC_ERRS=7    Verilator  SYNC_ERRS range (sync-word check, below)
+unit_cfg_store_sync7_icarus    as _sync7                  Icarus
 unit_cfg_store_reset_ready     8, 24, 256                 Verilator  s_cfg_ready high in the first cycle after reset
 unit_cfg_store_accepted_bad    8, 24, 256                 Verilator  cfg_accepted at the handshake of a dropped write
 unit_ctx_rf                    ENTRIES x WIDTH = 1x1,     Verilator  writes land only in the addressed entry, read
@@ -45,9 +48,34 @@ and cfg tests also reset in operation. Figures printed (``FIGURE`` lines, measur
 ``make test``): ``issue_mux_stalls`` (16-slot multiplexer, one sample per clock,
 stall_cycles must be 0 for CHANNELS 1, 8 and 16), ``issue_round_robin_stalls`` (seven
 channels back to back: 0 stalls; six: stalls required), ``issue_coverage``,
-``cfg_store_validation`` (16 of the 40 edge writes rejected), ``cfg_store_coverage``,
-``ctx_rf_coverage``, ``ctrl_bind_coverage``. Each coverage line is also checked: a rule
-never exercised fails the test.
+``cfg_store_validation`` (16 of the 40 edge writes rejected), ``cfg_store_sync_check``
+(below), ``cfg_store_coverage``, ``ctx_rf_coverage``, ``ctrl_bind_coverage``. Each
+coverage line is also checked: a rule never exercised fails the test.
+
+Sync-word check (Configuration, sync-word check: an enabling write is accepted only if
+SYNC_ERRS < d_k and d_k + k < 32 - SYNC_ERRS for every k = 1 .. 8). The cfg-store bench
+counts d_k bit by bit and writes, with valid frame length and bit rate:
+
+* 37 named words with their typed-in d_1 .. d_8, whose verdict is also derived from the
+  typed figures: words rejected at k = 1 (0x0000FFFF, 0x55555555, ...), words rejected at
+  k >= 2 (0x33333333, 0x0F0F0F0F, 0x00FF00FF, 0x5555555F), words that pass k = 1 and fail
+  at SYNC_ERRS = 2 at one k of 2 .. 8 only, at the same-polarity limit (d_k = 2, e.g.
+  0xE2E2E2CA at k = 8) or at the inverted one (d_k + k = 30, e.g. 0xB2CD32C5 at k = 8),
+  words accepted one step inside each limit (e.g. 0x171717DF: d_8 = 3; 0x11FE01BF:
+  d_8 + 8 = 29), and 0x1ACFFC1D and 0xFE6B2840, accepted at every SYNC_ERRS. At
+  SYNC_ERRS = 2, 29 of the 37 are rejected;
+* two drawn words of every transition count d_1 = 0 .. 31;
+* at every k = 1 .. 8 and for both limits, two drawn words exactly at the limit (d_k =
+  SYNC_ERRS, or d_k + k = 32 - SYNC_ERRS; periodic or anti-periodic with period k, with
+  SYNC_ERRS bits flipped at the word's ends) and two one step inside it;
+* two disable writes, which are not checked.
+
+``FIGURE cfg_store_sync_check`` gives the writes, the rejected ones (reference count
+against the expected count) and how many were rejected at the same-polarity limit, at the
+inverted limit, and with k = 1 passed; each of those three must be nonzero (``make test``,
+unit_cfg_store at SYNC_ERRS = 2: 163 writes, 75 rejected; 59, 40 and 45). The random traffic
+sends one sync word in six at or next to a limit at a random k. ``unit_issue_cfg_rate``
+and the bound ``usher_cfg_store_ref_checker`` apply the same rule in their references.
 
 Tolerances and choices, all from the specification's silence:
 
@@ -126,6 +154,13 @@ cfg_restart_kept             cfg      rtl/usher_cfg_store.v                 rest
 cfg_enable_every_channel     cfg      rtl/usher_cfg_store.v                 enable_next on any channel's apply                   cfg checker: enable changed
 cfg_ready_combinational      cfg      rtl/usher_cfg_store.v                 s_cfg_ready ``|| !s_cfg_valid``                      cfg checker: s_cfg_ready
 tb_cfg_source_ignores_ready  cfg      tests/unit/cfg_store/tb_cfg_store.sv  source moves on without ready                        cfg checker: source protocol
+cfg_sync_offset_one          cfg      rtl/usher_cfg_store.v                 sync-word check at k = 1 only                        cfg bench: checked enable
+cfg_sync_offsets_seven       cfg      rtl/usher_cfg_store.v                 sync-word check at k = 1 .. 7                        cfg bench: checked enable
+cfg_sync_no_same_limit       cfg      rtl/usher_cfg_store.v                 no ``d_k > SYNC_ERRS`` term                          cfg bench: checked enable
+cfg_sync_no_inverted_limit   cfg      rtl/usher_cfg_store.v                 no ``d_k + k < 32 - SYNC_ERRS`` term                 cfg bench: checked enable
+cfg_sync_same_off_by_one     cfg      rtl/usher_cfg_store.v                 ``d_k > SYNC_ERRS`` becomes ``>=``                   cfg bench: checked enable
+cfg_sync_inv_off_by_one      cfg      rtl/usher_cfg_store.v                 inverted limit ``32 - SYNC_ERRS - k`` one higher     cfg bench: checked enable
+cfg_sync_inv_without_k       cfg      rtl/usher_cfg_store.v                 inverted limit ``31 - SYNC_ERRS`` at every k         cfg bench: checked enable
 demod_stage_channel          bind     rtl/usher_issue.v                     scoreboard channel shift ``^ 4'd1``                  pipeline checker: two samples in P1..P7
 demod_err_input_not_sticky   bind     rtl/usher_demod.v                     err_input_next without the held term                 pipeline checker: err_input fell
 demod_err_overrun_no_cause   bind     rtl/usher_demod.v                     err_overrun_next ``|| bad_channel``                  pipeline checker: err_overrun rose
@@ -140,9 +175,13 @@ frm_sum_ok_on_first_word     top      rtl/usher_frame_out.v                 m_fr
 
 Harnesses: ``issue`` = tb_issue (CHANNELS=8), ``cfg`` = tb_cfg_store, ``bind`` =
 tb_ctrl_bind, ``top`` = tb_top on the smoke scenario (the only one here that delivers
-frames). The exact old and new texts are in ``tests/unit/ctrl.mk``; ``make
-ctrl-planted`` fails if any is missed. Last run of ``make ctrl-planted``: 22 of 22
-caught.
+frames); ``cfg bench: checked enable`` is tb_cfg_store's comparison of cfg_hold_enable
+with its reference verdict. The exact old and new texts are in ``tests/unit/ctrl.mk``;
+``make ctrl-planted`` fails if any is missed. Last run of ``make ctrl-planted``: 22 of 22
+caught, before the seven ``cfg_sync_`` test bugs and the ``issue_cfg_`` ones were added;
+the seven ``cfg_sync_`` ones were then run alone (their result targets in
+``tests/unit/ctrl.mk``) and all seven were caught. The whole target has not been run
+since.
 
 Known issues
 ============

@@ -36,7 +36,8 @@ unit_frame_sync_p0              Verilator  MAXLEN 1, SYNC_ERRS 0, MISS_LIMIT 1
 unit_frame_sync_p7              Verilator  MAXLEN 1024, SYNC_ERRS 7, MISS_LIMIT 15
 unit_frame_sync_icarus          Icarus     default parameters
 unit_frame_sync_p0_icarus       Icarus     MAXLEN 1, SYNC_ERRS 0, MISS_LIMIT 1
-unit_fletcher                   Verilator  published values, edges, bit flips, random frames
+unit_fletcher                   Verilator  published values, edges, bit flips, complemented
+                                           and random frames, each ended by a frame close
 unit_fletcher_icarus            Icarus     the same vectors
 unit_frame_out                  Verilator  frame buffer + frame out, CHANNELS 8, MAXLEN 256,
                                            checkers bound
@@ -105,6 +106,13 @@ planted word"); one that cannot be drawn stops the generator, so the test fails.
   boundary in the emitted vectors: CHECK and VERIFY passed and failed (fall back to
   SCAN), LOCK hit, inverted hit (cycle slip), miss, and the miss that returns to SCAN
   (a plain miss does not exist with MISS_LIMIT 1).
+* ``frame_close`` at every step and ``frame_confirmed`` at every close (it is meaningful
+  only there). The generator computes both again from section 6, Frame close (a close is
+  a frame boundary with fs_state = LOCK before the bit; it is confirmed when errs <=
+  SYNC_ERRS, so an inverted hit and a miss, the one that returns to SCAN included, do not
+  confirm), stops if a word event and a close fall on one bit, and requires closes of
+  both kinds (485 closes at the default parameters, 265 confirmed; ``make test``,
+  unit_frame_sync).
 
 usher_fletcher
 ==============
@@ -112,27 +120,52 @@ usher_fletcher
 ``gen_fletcher.py`` computes the expected sums from closed forms (sum1 = sum of w_i,
 sum2 = sum of (n - i) w_i, both mod 65535), a formulation independent of the running sums
 of the model and the RTL; the model's ``fletcher`` is cross-checked against it in the
-generator. The bench holds sum1, sum2 and the sum2 match and compares the next values at
-every step; ``sum_ok`` is compared with the sum1 word.
+generator. The bench holds sum1, sum2 and check_match and compares the next values at
+every step. Every frame ends with a frame close (section 6: ``word_valid`` low,
+``frame_close`` high, ``frame_confirmed`` as the case says); ``sum_ok`` is compared at the
+close only, where it must equal check_match and frame_confirmed (specification section 10:
+it is meaningful with frame_close). Idle steps carry a random frame_confirmed and no close.
 
 * Published check values, ``tests/fixtures/fletcher32_vectors.txt``, from the Wikipedia
   article "Fletcher's checksum", section "Test vectors": "abcde" 0xF04FC729, "abcdef"
   0x56502D2A, "abcdefgh" 0xEBE19591. That source packs the string into 16-bit words
   little-endian (first character in the low byte) and pads an odd length with a zero
   byte ("abcde" = 0x6261 0x6463 0x0065); the check value is sum2 << 16 | sum1. Each is sent
-  as a frame with the received sum2 and sum1 words and must give sum_ok high.
+  as a frame with the received sum2 and sum1 words and a confirmed close, and must give
+  sum_ok high.
 * Modulo edges: data words 0x0000 and 0xFFFF, sums that wrap past 65535, sums of 0
   received as 0x0000 or 0xFFFF (both equal), 0xFFFF against a nonzero sum (not equal).
 * A single flipped bit in every bit of every word (data and checksum) of frames of 1, 2,
   3 and 5 words, and 40 random flips in a 256-word frame: sum_ok low each time.
-* 300 random frames of 1 .. 1024 words, about half good, with bad sum2, sum1 or both.
+* Complemented frames (a cycle slip before the frame): 20 frames of 1 to 256 words with
+  every word, checksum included, complemented, each closed once confirmed and once not.
+  Fletcher-32 modulo 65535 matches them (check_match high, which the generator requires),
+  so sum_ok equals frame_confirmed: only the next sync word marks them bad.
+* 300 random frames of 1 .. 1024 words, about half with a matching checksum, with bad
+  sum2, sum1 or both, closed confirmed in 80 % of the frames (180 of 821 closes good; ``make test``,
+  unit_fletcher).
+
+Receiver model. ``tests/model/test_usher_model.py`` (model_selfcheck) checks the frame
+close of the model's channel path (frame sync, Fletcher-32 and frame delivery, fed with
+decided bits) on a line of ten frames of N = 3: a good frame closes good at the end of
+the next sync word and the last frame of a line is not delivered; the next sync word
+with 1 or 2 bit errors confirms, with 3 or 16 it does not; a slip inside a frame's sync
+word (a miss) gives the flywheel frame complemented with sum_ok low and costs the frame
+before it its mark; a slip in the last two sync bits (a hit) gives a complemented frame,
+low; a slip during the next sync word at each of its 32 bits (inverted hit before bit 3,
+miss, hit from bit 30); a slip at every bit of three frames never delivers a corrupted
+frame marked good; the miss at MISS_LIMIT closes its frame low; and, on a BPSK line
+through the block model, a cfg write or reset that applies before a frame's close (after
+its sum1 word) drops that frame, one after the close keeps it.
 
 usher_frame_buffer with usher_frame_out
 ========================================
 
-The bench drives the word and release ports as P9 does (data words k = 0 .. N - 1, the
-sum2 word with neither kind flag, the sum1 word with ``word_is_end``; no frame start of a
-channel in the cycle frame out frees one of its pages). Its reference, written from the
+The bench drives the word and release ports in P9's order (data words k = 0 .. N - 1,
+the sum2 word with neither kind flag, then the end event with ``word_is_end``, which P9
+sends at the frame close, 32 bits after the sum1 word, and the bench in the sum1 word's
+slot: the buffer takes the events at any spacing; no frame start of a channel in the
+cycle frame out frees one of its pages). Its reference, written from the
 table of section 7, keeps the page states, takes the lowest FREE page,
 drops whole frames without one, releases the FILL page on cfg apply, and predicts the
 descriptor sequence (channel, page, length, sum_ok), every m_frm word (channel, data,
@@ -335,7 +368,12 @@ Limits of these tests
   pop in one cycle, each failed unit_fifo; a status drop counter without saturation and
   one that counts by 2 each failed unit_status; a frame sync whose sync_errors ignores the
   inverted hit, and one whose frame_boundary ignores bit_valid, each failed
-  unit_frame_sync.
+  unit_frame_sync. For the frame close: a Fletcher unit whose sum_ok ignores
+  frame_confirmed, and one whose sum1 compare drops the sum2 result, each failed
+  unit_fletcher; a frame sync that confirms an inverted hit, and one that also closes at
+  CHECK and VERIFY boundaries, each failed unit_frame_sync; the formal frame-sync proof
+  did not pass on copies whose sum_ok ignores frame_confirmed, whose frame_confirmed
+  accepts an inverted hit, or that also close on word events.
 
 * The "frame started over a page in FILL" case cannot happen in operation and the bench
   never drives it; only the checker covers it (proved alive by fb_release_lost).

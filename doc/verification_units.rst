@@ -48,6 +48,7 @@ unit_dco_tw12_pw28             DCO_TABLE_W=12, PHASE_W=28,               Verilat
                                CARRIER_INC=53687091
 unit_mixer, unit_mixer_icarus  defaults                                  Verilator, Icarus
 unit_mixer_smp16               SMP_W=16                                  Verilator
+unit_mixer_smp8, \_smp11       SMP_W=8, SMP_W=11 (the limit of 5.2)      Verilator
 unit_bit_nco, \_icarus         defaults                                  Verilator, Icarus
 unit_bit_nco_pw20, \_pw28      PHASE_W=20, PHASE_W=28                    Verilator
 unit_integrator, \_icarus      defaults                                  Verilator, Icarus
@@ -79,7 +80,10 @@ usher_dco (seed *dco-advance*)
 usher_mixer (seeds *mixer*, *mixer-ties*)
    Every pair of extreme samples (both ends of SMP_W, -1, 0, 1) and DCO values
    (+-2047, +-2046, +-1024, +-1, 0); 2,000 exact rounding ties, where both products are
-   odd multiples of 1024; 6,000 random.
+   odd multiples of 1024; 6,000 random; 200 vectors at the limit of 5.2 (x =
+   -2^(SMP_W-1) and x + 1 against DCO values around +-2047, among them -2047, -2044 and
+   +2047), each also checked against the formula in exact fractions. Below SMP_W = 12 the
+   run fails unless the limit acts on both I and Q.
 
 usher_bit_nco (seeds *bit-nco*, *bit-nco-crossing*)
    For BIT_RATE_MIN, BIT_RATE_MAX and words between, and rate adjustments 0, +-1,

@@ -1,10 +1,11 @@
 // Configuration store: one-entry holding register on s_cfg with the validation of each
-// write, per-channel settings, enable and restart flags, and the apply of a held write
-// once the issue stage allows it.
+// write (frame length, bit rate, sync-word autocorrelation), per-channel settings, enable
+// and restart flags, and the apply of a held write once the issue stage allows it.
 module usher_cfg_store #(
-    parameter CHANNELS = 8,
-    parameter PHASE_W  = 24,
-    parameter MAXLEN   = 256
+    parameter CHANNELS  = 8,
+    parameter PHASE_W   = 24,
+    parameter MAXLEN    = 256,
+    parameter SYNC_ERRS = 2
 ) (
     clk,
     rst,
@@ -25,6 +26,7 @@ module usher_cfg_store #(
     issue_channel,
     cfg_hold,
     cfg_hold_channel,
+    cfg_hold_enable,
     cfg_accepted,
     apply_valid,
     apply_channel,
@@ -42,6 +44,7 @@ module usher_cfg_store #(
 );
 
   `include "usher_defs.vh"
+  `include "usher_popcount.vh"
 
   localparam WORD_IDX_W = (MAXLEN > 1) ? $clog2(MAXLEN) : 1;
   // Stored frame length: N of 1 .. MAXLEN, as the frame synchronizer takes it.
@@ -66,6 +69,7 @@ module usher_cfg_store #(
   input [CHANNEL_W-1:0] issue_channel;
   output cfg_hold;
   output [CHANNEL_W-1:0] cfg_hold_channel;
+  output cfg_hold_enable;
   output cfg_accepted;
   output apply_valid;
   output [CHANNEL_W-1:0] apply_channel;
@@ -95,11 +99,37 @@ module usher_cfg_store #(
   // Width of one channel's settings in the holding register and the per-channel store.
   localparam SETTINGS_W = PHASE_W + 5 * LOOP_SHIFT_W + SYNC_W + LEN_W;
 
+  // Sync-word check: the word against itself shifted by 1 to SYNC_CHECK_OFFSETS bits, i.e.
+  // its autocorrelation away from zero offset. A window k bits off holds 32 - k bits of
+  // the word and k line bits, so it differs from the word in d_k to d_k + k bits; with
+  // SYNC_ERRS < d_k and d_k + k < 32 - SYNC_ERRS it matches in neither polarity, so a
+  // slip of the bit timing meets a miss at the next sync word and the frame close catches
+  // it, and SCAN cannot lock a few bits off on the word's own pattern.
+  localparam SYNC_CHECK_OFFSETS = 8;
+  localparam [SYNC_ERR_W-1:0] DISTANCE_MIN_EXCLUDED = SYNC_ERRS[SYNC_ERR_W-1:0];
+
+  wire [SYNC_CHECK_OFFSETS-1:0] sync_offset_ok;
+
+  genvar offset;
+  generate
+    for (offset = 1; offset <= SYNC_CHECK_OFFSETS; offset = offset + 1) begin : g_sync_offset
+      localparam [SYNC_ERR_W-1:0] DISTANCE_LIMIT_EXCLUDED = SYNC_W - SYNC_ERRS - offset;
+      // The 32 - k overlapping bits, padded to 32 with zeros
+      wire [SYNC_W-1:0] overlap_mismatch = {
+        {offset{1'b0}}, s_cfg_sync_word[SYNC_W-1-offset:0] ^ s_cfg_sync_word[SYNC_W-1:offset]
+      };
+      wire [SYNC_ERR_W-1:0] overlap_distance = popcount32(overlap_mismatch);
+      assign sync_offset_ok[offset-1] = (overlap_distance > DISTANCE_MIN_EXCLUDED) &&
+          (overlap_distance < DISTANCE_LIMIT_EXCLUDED);
+    end
+  endgenerate
+
   // Check of the write at the handshake.
   wire cfg_channel_in_range = ({1'b0, s_cfg_channel} < CHANNEL_LIMIT);
   wire cfg_frame_len_ok = (s_cfg_frame_len >= FRAME_LEN_MIN) && (s_cfg_frame_len <= FRAME_LEN_MAX);
   wire cfg_bit_rate_ok = (s_cfg_bit_rate >= BIT_RATE_MIN) && (s_cfg_bit_rate <= BIT_RATE_MAX);
-  wire cfg_settings_ok = cfg_frame_len_ok && cfg_bit_rate_ok;
+  wire cfg_sync_word_ok = &sync_offset_ok;
+  wire cfg_settings_ok = cfg_frame_len_ok && cfg_bit_rate_ok && cfg_sync_word_ok;
 
   reg s_cfg_ready_reg;
   reg hold_valid_reg;
@@ -171,7 +201,10 @@ module usher_cfg_store #(
       localparam [CHANNEL_W-1:0] CHANNEL_NUMBER = channel_index;
 
       wire channel_apply = apply_now && (hold_channel_reg == CHANNEL_NUMBER);
-      // The restart sample clears the flag while it sits in the P1 register.
+      // The restart sample clears the flag while it sits in the P1 register, the cycle
+      // after it issued; that is also the cycle after the apply for a sample that issues
+      // in the apply cycle. The apply waits until the channel has no sample in P1..P9, so
+      // a set and a clear of one channel never meet.
       wire channel_restart_taken = issue_valid && (issue_channel == CHANNEL_NUMBER);
 
       reg enable_reg;
@@ -223,6 +256,8 @@ module usher_cfg_store #(
   assign s_cfg_ready = s_cfg_ready_reg;
   assign cfg_hold = hold_valid_reg;
   assign cfg_hold_channel = hold_channel_reg;
+  // The issue stage passes a head behind the held write in the apply cycle with this enable
+  assign cfg_hold_enable = hold_enable_reg;
   assign cfg_accepted = cfg_handshake;
   assign apply_valid = apply_now;
   assign apply_channel = hold_channel_reg;

@@ -85,7 +85,7 @@ module usher_demod #(
   // C: agc_code, agc_average, prev_abs_i, prev_norm_i, prev_norm_q, lock_average,
   // carrier_lock
   localparam C_W = AGC_CODE_W + AGC_AVG_W + ABS_W + NORM_W + NORM_W + CL_AVG_W + 1;
-  // D: fs_state, shift_reg, polarity, bit_count, miss_count, sum1, sum2, sum2_match
+  // D: fs_state, shift_reg, polarity, bit_count, miss_count, sum1, sum2, check_match
   localparam D_W = FS_STATE_W + SYNC_W + 1 + FRAME_CNT_W + MISS_W + WORD_W + WORD_W + 1;
 
   localparam [A_W-1:0] A_INITIAL = {A_W{1'b0}};
@@ -190,6 +190,7 @@ module usher_demod #(
   wire [PIPE_STAGES*CHANNEL_W-1:0] stage_channel;
   wire cfg_hold;
   wire [CHANNEL_W-1:0] cfg_hold_channel;
+  wire cfg_hold_enable;
   wire cfg_accepted;
   wire apply_valid;
   wire [CHANNEL_W-1:0] apply_channel;
@@ -206,9 +207,10 @@ module usher_demod #(
   wire [CHANNELS*LEN_W-1:0] frame_len_all;
 
   usher_cfg_store #(
-      .CHANNELS(CHANNELS),
-      .PHASE_W (PHASE_W),
-      .MAXLEN  (MAXLEN)
+      .CHANNELS (CHANNELS),
+      .PHASE_W  (PHASE_W),
+      .MAXLEN   (MAXLEN),
+      .SYNC_ERRS(SYNC_ERRS)
   ) u_cfg_store (
       .clk              (clk),
       .rst              (rst),
@@ -229,6 +231,7 @@ module usher_demod #(
       .issue_channel    (issue_channel),
       .cfg_hold         (cfg_hold),
       .cfg_hold_channel (cfg_hold_channel),
+      .cfg_hold_enable  (cfg_hold_enable),
       .cfg_accepted     (cfg_accepted),
       .apply_valid      (apply_valid),
       .apply_channel    (apply_channel),
@@ -259,6 +262,7 @@ module usher_demod #(
       .restart_flags    (restart_flags),
       .cfg_hold         (cfg_hold),
       .cfg_hold_channel (cfg_hold_channel),
+      .cfg_hold_enable  (cfg_hold_enable),
       .cfg_accepted     (cfg_accepted),
       .cfg_apply_allowed(cfg_apply_allowed),
       .issue_valid      (issue_valid),
@@ -1021,7 +1025,7 @@ module usher_demod #(
   wire [MISS_W-1:0] p8_miss_count;
   wire [WORD_W-1:0] p8_sum1;
   wire [WORD_W-1:0] p8_sum2;
-  wire p8_sum2_match;
+  wire p8_check_match;
 
   assign {
     p8_fs_state,
@@ -1031,7 +1035,7 @@ module usher_demod #(
     p8_miss_count,
     p8_sum1,
     p8_sum2,
-    p8_sum2_match
+    p8_check_match
   } = p8_restart_reg ? D_INITIAL : d_read_data;
 
   wire [SYNC_W-1:0] p8_sync_word = p8_sync_word_reg;
@@ -1052,6 +1056,8 @@ module usher_demod #(
   wire p8_lock_next;
   wire p8_frame_boundary;
   wire [SYNC_ERR_W-1:0] p8_sync_errors;
+  wire p8_frame_close;
+  wire p8_frame_confirmed;
 
   usher_frame_sync #(
       .MAXLEN    (MAXLEN),
@@ -1081,28 +1087,32 @@ module usher_demod #(
       .word_is_sum1   (p8_word_is_sum1),
       .lock_next      (p8_lock_next),
       .frame_boundary (p8_frame_boundary),
-      .sync_errors    (p8_sync_errors)
+      .sync_errors    (p8_sync_errors),
+      .frame_close    (p8_frame_close),
+      .frame_confirmed(p8_frame_confirmed)
   );
 
   wire [WORD_W-1:0] p8_sum1_next;
   wire [WORD_W-1:0] p8_sum2_next;
-  wire p8_sum2_match_next;
+  wire p8_check_match_next;
   wire p8_sum_ok;
 
   usher_fletcher u_fletcher (
-      .word_valid     (p8_word_valid),
-      .word_first     (p8_word_first),
-      .word_is_data   (p8_word_is_data),
-      .word_is_sum2   (p8_word_is_sum2),
-      .word_is_sum1   (p8_word_is_sum1),
-      .word_data      (p8_word_data),
-      .sum1           (p8_sum1),
-      .sum2           (p8_sum2),
-      .sum2_match     (p8_sum2_match),
-      .sum1_next      (p8_sum1_next),
-      .sum2_next      (p8_sum2_next),
-      .sum2_match_next(p8_sum2_match_next),
-      .sum_ok         (p8_sum_ok)
+      .word_valid      (p8_word_valid),
+      .word_first      (p8_word_first),
+      .word_is_data    (p8_word_is_data),
+      .word_is_sum2    (p8_word_is_sum2),
+      .word_is_sum1    (p8_word_is_sum1),
+      .word_data       (p8_word_data),
+      .sum1            (p8_sum1),
+      .sum2            (p8_sum2),
+      .check_match     (p8_check_match),
+      .frame_close     (p8_frame_close),
+      .frame_confirmed (p8_frame_confirmed),
+      .sum1_next       (p8_sum1_next),
+      .sum2_next       (p8_sum2_next),
+      .check_match_next(p8_check_match_next),
+      .sum_ok          (p8_sum_ok)
   );
 
   assign d_write_data = {
@@ -1113,7 +1123,7 @@ module usher_demod #(
     p8_miss_count_next,
     p8_sum1_next,
     p8_sum2_next,
-    p8_sum2_match_next
+    p8_check_match_next
   };
 
   // lock[c] follows the frame state written with partition D; a cfg apply clears it.
@@ -1150,10 +1160,12 @@ module usher_demod #(
   reg [AGC_CODE_W-1:0] p9_record_agc_gain_reg;
   reg p9_record_carrier_lock_reg;
 
-  // Only the frame word events reach the frame buffer (at most one in 16 bits), with the
-  // frame length that P8 used, and only frame boundaries the status FIFO (at most one per
-  // frame); the scoreboard's P9 channel names the channel of both.
-  wire p9_word_enable = p8_valid && p8_word_valid;
+  // Only the frame word events and frame closes reach the frame buffer (at most one in 16
+  // bits: a close falls on a frame boundary, never on a word), with the frame length that
+  // P8 used, and only frame boundaries the status FIFO (at most one per frame); the
+  // scoreboard's P9 channel names the channel of both. A close is the frame buffer's end
+  // event: a word event without data that commits the frame with its good mark.
+  wire p9_word_enable = p8_valid && (p8_word_valid || p8_frame_close);
   wire p9_record_enable = p8_valid && p8_frame_boundary;
   wire p9_word_clk;
   wire p9_record_clk;
@@ -1176,7 +1188,7 @@ module usher_demod #(
     p9_word_index_reg   <= p8_word_index;
     p9_word_data_reg    <= p8_word_data;
     p9_word_is_data_reg <= p8_word_is_data;
-    p9_word_is_end_reg  <= p8_word_is_sum1;
+    p9_word_is_end_reg  <= p8_frame_close;
     p9_word_sum_ok_reg  <= p8_sum_ok;
     p9_frame_len_reg    <= p8_frame_len_reg;
   end

@@ -1,5 +1,6 @@
-// Fletcher-32 over the data words of a frame (both sums modulo 65535) and the check of
-// the received sum2 and sum1 words. Combinational; the sums are frame context.
+// Fletcher-32 over the data words of a frame (both sums modulo 65535), the check of the
+// received sum2 and sum1 words and the frame's good mark at its close. Combinational; the
+// sums and the check are frame context.
 module usher_fletcher (
     word_valid,
     word_first,
@@ -9,10 +10,12 @@ module usher_fletcher (
     word_data,
     sum1,
     sum2,
-    sum2_match,
+    check_match,
+    frame_close,
+    frame_confirmed,
     sum1_next,
     sum2_next,
-    sum2_match_next,
+    check_match_next,
     sum_ok
 );
 
@@ -29,10 +32,12 @@ module usher_fletcher (
   input [WORD_W-1:0] word_data;
   input [WORD_W-1:0] sum1;
   input [WORD_W-1:0] sum2;
-  input sum2_match;
+  input check_match;
+  input frame_close;
+  input frame_confirmed;
   output [WORD_W-1:0] sum1_next;
   output [WORD_W-1:0] sum2_next;
-  output sum2_match_next;
+  output check_match_next;
   output sum_ok;
 
   // Both operands are at most 65535, so their sum is below 2 * 65535 and one
@@ -49,6 +54,8 @@ module usher_fletcher (
   endfunction
 
   wire data_word = word_valid && word_is_data;
+  wire sum2_word = word_valid && word_is_sum2;
+  wire sum1_word = word_valid && word_is_sum1;
 
   // The sums start from 0 at the first data word of every frame.
   wire [WORD_W-1:0] sum1_base = word_first ? {WORD_W{1'b0}} : sum1;
@@ -61,7 +68,15 @@ module usher_fletcher (
 
   assign sum1_next = data_word ? sum1_updated : sum1;
   assign sum2_next = data_word ? sum2_updated : sum2;
-  assign sum2_match_next = (word_valid && word_is_sum2) ? (word_residue == sum2) : sum2_match;
-  assign sum_ok = word_valid && word_is_sum1 && sum2_match && (word_residue == sum1);
+
+  // The received sum2 word starts the check and the sum1 word narrows it; the check then
+  // waits in the context for the frame close, where the next sync word must also match in
+  // the frame's polarity, because a frame complemented whole passes both checksum compares.
+  wire sum2_matched = word_residue == sum2;
+  wire sum1_matched = word_residue == sum1;
+  wire check_match_sum1 = check_match && sum1_matched;
+
+  assign check_match_next = sum2_word ? sum2_matched : (sum1_word ? check_match_sum1 : check_match);
+  assign sum_ok = frame_close && frame_confirmed && check_match;
 
 endmodule

@@ -242,7 +242,7 @@ module usher_frame_buffer #(
       end
 
       // A frame without a page, or one that lost a word, is dropped whole: the drop state
-      // holds from that word to its sum1 word.
+      // holds from that word to its frame close.
       if (channel_word_hit && frame_dropped) begin
         drop_next[state_channel_index] = 1'b1;
       end else if (channel_word_hit && word_take) begin

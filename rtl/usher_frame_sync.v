@@ -1,6 +1,6 @@
 // Frame synchronizer for one channel and one decided bit: sync-word search in both
-// polarities, frame boundary tracking (SCAN, CHECK, VERIFY, LOCK) and 16-bit word
-// assembly. Combinational; the frame context is stored by the context pipeline.
+// polarities, frame boundary tracking (SCAN, CHECK, VERIFY, LOCK), 16-bit word assembly
+// and frame close. Combinational; the frame context is stored by the context pipeline.
 module usher_frame_sync #(
     parameter MAXLEN = 256,
     parameter SYNC_ERRS = 2,
@@ -29,10 +29,13 @@ module usher_frame_sync #(
     word_is_sum1,
     lock_next,
     frame_boundary,
-    sync_errors
+    sync_errors,
+    frame_close,
+    frame_confirmed
 );
 
   `include "usher_defs.vh"
+  `include "usher_popcount.vh"
 
   localparam WORD_IDX_W = (MAXLEN > 1) ? $clog2(MAXLEN) : 1;
   localparam LEN_W = WORD_IDX_W + 1;
@@ -76,6 +79,8 @@ module usher_frame_sync #(
   output lock_next;
   output frame_boundary;
   output [SYNC_ERR_W-1:0] sync_errors;
+  output frame_close;
+  output frame_confirmed;
 
   function [POS_W-1:0] widen_len;
     input [LEN_W-1:0] value;
@@ -98,45 +103,9 @@ module usher_frame_sync #(
   wire [SYNC_W-1:0] shift_reg_shifted = {shift_reg[SYNC_W-2:0], data_bit};
   wire [SYNC_W-1:0] sync_mismatch = shift_reg_shifted ^ sync_word;
 
-  // Popcount as a balanced adder tree (five levels for the 32-bit sync word) rather
-  // than a ripple of 32 increments: this compare sits on one of the longest paths of
-  // stage P8. Level k has SYNC_W / 2^k nodes of k + 1 bits.
-  localparam L1_NODES = SYNC_W / 2;
-  localparam L2_NODES = SYNC_W / 4;
-  localparam L3_NODES = SYNC_W / 8;
-  localparam L4_NODES = SYNC_W / 16;
-  localparam L1_W = 2;
-  localparam L2_W = 3;
-  localparam L3_W = 4;
-  localparam L4_W = 5;
-
-  wire [L1_NODES*L1_W-1:0] errs_level1;
-  wire [L2_NODES*L2_W-1:0] errs_level2;
-  wire [L3_NODES*L3_W-1:0] errs_level3;
-  wire [L4_NODES*L4_W-1:0] errs_level4;
-  wire [SYNC_ERR_W-1:0] sync_errs;
-
-  genvar node;
-  generate
-    for (node = 0; node < L1_NODES; node = node + 1) begin : g_errs_level1
-      assign errs_level1[node*L1_W+:L1_W] = {1'b0, sync_mismatch[2*node]}
-          + {1'b0, sync_mismatch[2*node+1]};
-    end
-    for (node = 0; node < L2_NODES; node = node + 1) begin : g_errs_level2
-      assign errs_level2[node*L2_W+:L2_W] = {1'b0, errs_level1[(2*node)*L1_W+:L1_W]}
-          + {1'b0, errs_level1[(2*node+1)*L1_W+:L1_W]};
-    end
-    for (node = 0; node < L3_NODES; node = node + 1) begin : g_errs_level3
-      assign errs_level3[node*L3_W+:L3_W] = {1'b0, errs_level2[(2*node)*L2_W+:L2_W]}
-          + {1'b0, errs_level2[(2*node+1)*L2_W+:L2_W]};
-    end
-    for (node = 0; node < L4_NODES; node = node + 1) begin : g_errs_level4
-      assign errs_level4[node*L4_W+:L4_W] = {1'b0, errs_level3[(2*node)*L3_W+:L3_W]}
-          + {1'b0, errs_level3[(2*node+1)*L3_W+:L3_W]};
-    end
-  endgenerate
-
-  assign sync_errs = {1'b0, errs_level4[0+:L4_W]} + {1'b0, errs_level4[L4_W+:L4_W]};
+  // Mismatch count of the compare (a balanced adder tree: the compare sits on one of the
+  // longest paths of stage P8)
+  wire [SYNC_ERR_W-1:0] sync_errs = popcount32(sync_mismatch);
 
   // A match of the inverted word is a match with the data flipped (180 degree
   // ambiguity of the Costas loop).
@@ -242,5 +211,12 @@ module usher_frame_sync #(
   wire inverted_hit = (fs_state == FS_LOCK) && !sync_match && sync_inverted;
   assign frame_boundary = bit_valid && tracking && frame_end;
   assign sync_errors = inverted_hit ? ERRS_FULL - sync_errs : sync_errs;
+
+  // A LOCK slot's frame closes at the boundary that ends the slot, once the next sync word
+  // has been judged. Fletcher-32 modulo 65535 cannot see a frame complemented whole by a
+  // cycle slip, so only a match in the polarity the frame was read with confirms it; an
+  // inverted hit or a miss does not.
+  assign frame_close = bit_valid && (fs_state == FS_LOCK) && frame_end;
+  assign frame_confirmed = sync_match;
 
 endmodule

@@ -15,6 +15,7 @@ module usher_issue #(
     restart_flags,
     cfg_hold,
     cfg_hold_channel,
+    cfg_hold_enable,
     cfg_accepted,
     cfg_apply_allowed,
     issue_valid,
@@ -38,6 +39,7 @@ module usher_issue #(
   input [CHANNELS-1:0] restart_flags;
   input cfg_hold;
   input [CHANNEL_W-1:0] cfg_hold_channel;
+  input cfg_hold_enable;
   input cfg_accepted;
   output cfg_apply_allowed;
   output issue_valid;
@@ -124,9 +126,6 @@ module usher_issue #(
   wire head_after_cfg = cfg_hold && (cfg_hold_channel == head_channel) &&
       (before_count_reg == BEFORE_NONE);
 
-  wire head_enabled = channel_flag(channel_enable, head_channel);
-  wire head_restart = channel_flag(restart_flags, head_channel);
-
   // Hazard: the channel's previous sample still sits between its partition A read (P1)
   // and write (P7). Apply check: no sample of the held channel anywhere in P1..P9.
   reg head_hazard;
@@ -153,8 +152,21 @@ module usher_issue #(
     end
   end
 
+  // The held write applies in this cycle: the store takes the new enable and sets the
+  // restart flag at its end.
+  wire cfg_apply_now = cfg_hold && (before_count_reg == BEFORE_NONE) && !hold_channel_in_flight;
+
+  // A head behind the held write goes on in the cycle the write applies, as if it had
+  // applied already, so a write costs the sample stream no cycle. The apply excludes
+  // every sample of the channel from P1..P9, so such a head never meets a hazard.
+  wire head_with_cfg = head_after_cfg && cfg_apply_now;
+  wire head_waits_cfg = head_after_cfg && !cfg_apply_now;
+
+  wire head_enabled = head_with_cfg ? cfg_hold_enable : channel_flag(channel_enable, head_channel);
+  wire head_restart = head_with_cfg || channel_flag(restart_flags, head_channel);
+
   // Head rules in order: behind a held cfg write, disabled, hazard, issue.
-  wire head_ruled = head_present && !head_after_cfg;
+  wire head_ruled = head_present && !head_waits_cfg;
   wire head_drop_disabled = head_ruled && !head_enabled;
   wire head_issue = head_ruled && head_enabled && !head_hazard;
   wire smp_pop = head_drop_disabled || head_issue;
@@ -241,8 +253,7 @@ module usher_issue #(
   end
 
   assign s_smp_ready = s_smp_ready_reg;
-  assign cfg_apply_allowed =
-      cfg_hold && (before_count_reg == BEFORE_NONE) && !hold_channel_in_flight;
+  assign cfg_apply_allowed = cfg_apply_now;
   assign issue_valid = stage_valid_reg[0];
   assign issue_channel = stage_channel_reg[CHANNEL_W-1:0];
   assign issue_data = issue_data_reg;

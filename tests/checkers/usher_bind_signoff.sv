@@ -15,6 +15,7 @@ bind usher_issue usher_issue_order_checker #(
     .restart_flags    (restart_flags),
     .cfg_hold         (cfg_hold),
     .cfg_hold_channel (cfg_hold_channel),
+    .cfg_hold_enable  (cfg_hold_enable),
     .cfg_accepted     (cfg_accepted),
     .cfg_apply_allowed(cfg_apply_allowed),
     .issue_valid      (issue_valid),
@@ -25,9 +26,10 @@ bind usher_issue usher_issue_order_checker #(
 );
 
 bind usher_cfg_store usher_cfg_store_ref_checker #(
-    .CHANNELS(CHANNELS),
-    .PHASE_W (PHASE_W),
-    .MAXLEN  (MAXLEN)
+    .CHANNELS (CHANNELS),
+    .PHASE_W  (PHASE_W),
+    .MAXLEN   (MAXLEN),
+    .SYNC_ERRS(SYNC_ERRS)
 ) u_cfg_store_ref_checker (
     .clk             (clk),
     .rst             (rst),
@@ -36,11 +38,13 @@ bind usher_cfg_store usher_cfg_store_ref_checker #(
     .s_cfg_channel   (s_cfg_channel),
     .s_cfg_enable    (s_cfg_enable),
     .s_cfg_bit_rate  (s_cfg_bit_rate),
+    .s_cfg_sync_word (s_cfg_sync_word),
     .s_cfg_frame_len (s_cfg_frame_len),
     .issue_valid     (issue_valid),
     .issue_channel   (issue_channel),
     .cfg_hold        (cfg_hold),
     .cfg_hold_channel(cfg_hold_channel),
+    .cfg_hold_enable (cfg_hold_enable),
     .apply_valid     (apply_valid),
     .apply_channel   (apply_channel),
     .channel_enable  (channel_enable),
@@ -71,7 +75,11 @@ bind usher_demod usher_frame_sync_checker #(
     .frame_boundary (p8_frame_boundary),
     .sync_errors    (p8_sync_errors),
     .lock_next      (p8_lock_next),
-    .word_valid     (p8_bit_valid && p8_word_valid)
+    .word_valid     (p8_bit_valid && p8_word_valid),
+    .frame_close    (p8_frame_close),
+    .frame_confirmed(p8_frame_confirmed),
+    .check_match    (p8_check_match),
+    .sum_ok         (p8_sum_ok)
 );
 
 bind usher_frame_buffer usher_frame_buffer_ref_checker #(

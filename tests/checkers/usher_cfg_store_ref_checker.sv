@@ -1,11 +1,13 @@
 // Bound checker of usher_cfg_store against reference enables, restart flags and a reference
 // holding register written from the specification (Configuration), Verilator only: the
 // concurrent twins of the cfg-store properties of the formal proof of the control path.
-// A rejected write is held, applies as a disable and leaves its channel disabled.
+// A rejected write is held, applies as a disable and leaves its channel disabled; the held
+// enable that the issue stage passes a head with (cfg_hold_enable) is the checked one.
 module usher_cfg_store_ref_checker #(
-    parameter integer CHANNELS = 8,
-    parameter integer PHASE_W  = 24,
-    parameter integer MAXLEN   = 256
+    parameter integer CHANNELS  = 8,
+    parameter integer PHASE_W   = 24,
+    parameter integer MAXLEN    = 256,
+    parameter integer SYNC_ERRS = 2
 ) (
     input wire                clk,
     input wire                rst,
@@ -14,11 +16,13 @@ module usher_cfg_store_ref_checker #(
     input wire [         3:0] s_cfg_channel,
     input wire                s_cfg_enable,
     input wire [ PHASE_W-1:0] s_cfg_bit_rate,
+    input wire [        31:0] s_cfg_sync_word,
     input wire [        15:0] s_cfg_frame_len,
     input wire                issue_valid,
     input wire [         3:0] issue_channel,
     input wire                cfg_hold,
     input wire [         3:0] cfg_hold_channel,
+    input wire                cfg_hold_enable,
     input wire                apply_valid,
     input wire [         3:0] apply_channel,
     input wire [CHANNELS-1:0] channel_enable,
@@ -31,8 +35,28 @@ module usher_cfg_store_ref_checker #(
 
   wire handshake = s_cfg_valid && s_cfg_ready;
   wire in_range = s_cfg_channel < CHANNELS;
+  // Sync-word check: with d_k = popcount(S[31-k:0] xor S[31:k]), counted bit by bit, a word
+  // is accepted only if SYNC_ERRS < d_k and d_k + k < 32 - SYNC_ERRS for every k = 1 .. 8
+  function automatic sync_word_accepted(input [31:0] word);
+    integer offset;
+    integer bit_index;
+    integer distance;
+    begin
+      sync_word_accepted = 1'b1;
+      for (offset = 1; offset <= 8; offset = offset + 1) begin
+        distance = 0;
+        for (bit_index = 0; bit_index < 32 - offset; bit_index = bit_index + 1) begin
+          distance = distance + (word[bit_index] ^ word[bit_index+offset]);
+        end
+        if (distance <= SYNC_ERRS || distance + offset >= 32 - SYNC_ERRS) begin
+          sync_word_accepted = 1'b0;
+        end
+      end
+    end
+  endfunction
+  wire sync_word_ok = sync_word_accepted(s_cfg_sync_word);
   wire settings_ok = s_cfg_frame_len >= 1 && s_cfg_frame_len <= MAXLEN &&
-      s_cfg_bit_rate >= RATE_MIN && s_cfg_bit_rate <= RATE_MAX;
+      s_cfg_bit_rate >= RATE_MIN && s_cfg_bit_rate <= RATE_MAX && sync_word_ok;
 
   reg seen_reset;
   initial seen_reset = 1'b0;
@@ -85,7 +109,8 @@ module usher_cfg_store_ref_checker #(
 
   a_cfg_hold_as_specified :
   assert property (@(posedge clk) disable iff (!active)
-      cfg_hold == ref_hold && (!cfg_hold || cfg_hold_channel == ref_hold_channel))
+      cfg_hold == ref_hold && (!cfg_hold || (cfg_hold_channel == ref_hold_channel &&
+      cfg_hold_enable == ref_hold_enable)))
   else $error("usher_cfg_store_ref_checker: holding register differs from the reference");
 
   a_cfg_error_flag :

@@ -215,7 +215,7 @@ module usher_frame_buffer_checker #(
   // Queued addresses, in order: a read never sees a word that is still queued. Frames
   // dropped whole: from a data word 0 that finds no page (both FULL and neither freed in
   // that cycle) or the write queue full, or from a later data word that finds the queue
-  // full, to the frame's sum1 word (or a release), no word of the channel is queued and no
+  // full, to the frame's close (or a release), no word of the channel is queued and no
   // descriptor is pushed.
   reg [RAM_ADDR_W-1:0] queued_address[0:WQ_DEPTH-1];
   integer queued_head;

@@ -1,7 +1,8 @@
 // Bound checker of the frame synchronizer at P8 of usher_demod (Verilator only): the
 // concurrent twins of the formal frame-sync properties (tests/formal): legal transitions
 // only and only on a bit, LOCK only through CHECK and VERIFY, back to SCAN at a missed
-// boundary of CHECK or VERIFY and after exactly MISS_LIMIT consecutive misses in LOCK.
+// boundary of CHECK or VERIFY and after exactly MISS_LIMIT consecutive misses in LOCK; the
+// frame close at a LOCK boundary, confirmed only by a match in the frame's polarity.
 module usher_frame_sync_checker #(
     parameter integer MAXLEN = 256,
     parameter integer SYNC_ERRS = 2,
@@ -25,7 +26,11 @@ module usher_frame_sync_checker #(
     input wire                   frame_boundary,
     input wire [            5:0] sync_errors,
     input wire                   lock_next,
-    input wire                   word_valid
+    input wire                   word_valid,
+    input wire                   frame_close,
+    input wire                   frame_confirmed,
+    input wire                   check_match,
+    input wire                   sum_ok
 );
 
   localparam [1:0] SCAN = 2'd0;
@@ -111,5 +116,21 @@ module usher_frame_sync_checker #(
   assert property (@(posedge clk) disable iff (!active) frame_boundary == boundary)
   else
     $error("usher_frame_sync_checker: frame_boundary %0d, expected %0d", frame_boundary, boundary);
+
+  a_fs_frame_close :
+  assert property (@(posedge clk) disable iff (!active)
+      frame_close == (boundary && fs_state == LOCK))
+  else $error("usher_frame_sync_checker: frame_close %0d in state %0d", frame_close, fs_state);
+  a_fs_close_confirmed :
+  assert property (@(posedge clk) disable iff (!active) frame_close |-> frame_confirmed == match)
+  else
+    $error("usher_frame_sync_checker: close confirmed %0d with %0d errors", frame_confirmed, errs);
+  a_fs_close_not_on_word :
+  assert property (@(posedge clk) disable iff (!active) !(frame_close && word_valid))
+  else $error("usher_frame_sync_checker: frame close on a word event");
+  a_fs_good_close_confirmed :
+  assert property (@(posedge clk) disable iff (!active)
+      sum_ok |-> frame_close && frame_confirmed && check_match)
+  else $error("usher_frame_sync_checker: frame marked good outside a confirmed close");
 
 endmodule

@@ -1,7 +1,8 @@
 // Reference model of the issue stage, written from the specification (Issue stage): input
-// filter, two-entry skid in acceptance order, the head rules in their order, the in-flight
-// scoreboard of P1..P9 and the apply condition of a held cfg write. Used by a bound checker
-// and by the formal harness of the control path; it is never part of the design.
+// filter, two-entry skid in acceptance order, the head rules in their order (a head behind
+// a held cfg write goes on in the cycle the write applies, with its enable and restart), the
+// in-flight scoreboard of P1..P9 and the apply condition of a held cfg write. Used by a bound
+// checker, a unit test and the formal harness of the control path; never part of the design.
 module usher_issue_model #(
     parameter integer CHANNELS = 8,
     parameter integer SMP_W = 12
@@ -15,6 +16,7 @@ module usher_issue_model #(
     input  wire [CHANNELS-1:0] restart_flags,
     input  wire                cfg_hold,
     input  wire [         3:0] cfg_hold_channel,
+    input  wire                cfg_hold_enable,
     input  wire                cfg_accepted,
     output reg                 ready,
     output wire                bad_channel,
@@ -73,18 +75,25 @@ module usher_issue_model #(
     end
   end
 
-  // Head rules, in the specification's order
-  assign head_waits_cfg = head_present && cfg_hold && cfg_hold_channel == head_channel &&
-      !entry_before_reg[0];
-  assign head_dropped = head_present && !head_waits_cfg && !enabled_flag(
-      channel_enable, head_channel
-  );
-  assign head_waits_hazard = head_present && !head_waits_cfg && !head_dropped && head_in_hazard;
-  wire head_issue = head_present && !head_waits_cfg && !head_dropped && !head_in_hazard;
-  wire head_pop = head_dropped || head_issue;
   wire any_before = (count_reg > 2'd0 && entry_before_reg[0]) ||
       (count_reg > 2'd1 && entry_before_reg[1]);
   assign apply_allowed = cfg_hold && !any_before && !hold_in_flight;
+
+  // Head rules, in the specification's order. Rule 1: a head accepted with or after the held
+  // write of its channel waits, unless the write applies in this cycle; then it goes on as
+  // if the write had applied: the written enable at rule 2, restart set at rule 4.
+  wire head_behind_cfg = head_present && cfg_hold && cfg_hold_channel == head_channel &&
+      !entry_before_reg[0];
+  wire head_with_apply = head_behind_cfg && apply_allowed;
+  wire head_enabled = head_with_apply ? cfg_hold_enable : enabled_flag(
+      channel_enable, head_channel
+  );
+  wire head_restart = head_with_apply || enabled_flag(restart_flags, head_channel);
+  assign head_waits_cfg = head_behind_cfg && !apply_allowed;
+  assign head_dropped = head_present && !head_waits_cfg && !head_enabled;
+  assign head_waits_hazard = head_present && !head_waits_cfg && !head_dropped && head_in_hazard;
+  wire head_issue = head_present && !head_waits_cfg && !head_dropped && !head_in_hazard;
+  wire head_pop = head_dropped || head_issue;
 
   // Entries after this cycle's pop, then the push behind them
   reg [1:0] count_next;
@@ -143,7 +152,7 @@ module usher_issue_model #(
     end
     if (head_issue) begin
       issue_data <= entry_data_reg[0];
-      issue_restart <= enabled_flag(restart_flags, head_channel);
+      issue_restart <= head_restart;
     end
   end
 

@@ -60,9 +60,10 @@ bind usher_issue usher_cover_issue u_cover_issue (
 );
 
 bind usher_cfg_store usher_cover_cfg_store #(
-    .CHANNELS(CHANNELS),
-    .PHASE_W (PHASE_W),
-    .MAXLEN  (MAXLEN)
+    .CHANNELS (CHANNELS),
+    .PHASE_W  (PHASE_W),
+    .MAXLEN   (MAXLEN),
+    .SYNC_ERRS(SYNC_ERRS)
 ) u_cover_cfg_store (
     .clk            (clk),
     .rst            (rst),
@@ -71,5 +72,6 @@ bind usher_cfg_store usher_cover_cfg_store #(
     .s_cfg_channel  (s_cfg_channel),
     .s_cfg_enable   (s_cfg_enable),
     .s_cfg_bit_rate (s_cfg_bit_rate),
+    .s_cfg_sync_word(s_cfg_sync_word),
     .s_cfg_frame_len(s_cfg_frame_len)
 );

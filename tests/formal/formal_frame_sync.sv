@@ -1,6 +1,7 @@
-// Formal harness of usher_frame_sync: one channel's frame context held in registers as the
-// pipeline holds partition D, free bits, and a reference frame counter and miss counter
-// written from the specification (Frame synchronization) to state the properties against.
+// Formal harness of usher_frame_sync and usher_fletcher: one channel's frame context held in
+// registers as the pipeline holds partition D, free bits, and a reference frame counter and
+// miss counter written from the specification (Frame synchronization) to state the
+// properties against, the frame close included.
 module formal_frame_sync #(
     parameter MAXLEN = 2,
     parameter SYNC_ERRS = 2,
@@ -52,6 +53,8 @@ module formal_frame_sync #(
   wire lock_next;
   wire frame_boundary;
   wire [SYNC_ERR_W-1:0] sync_errors;
+  wire frame_close;
+  wire frame_confirmed;
 
   usher_frame_sync #(
       .MAXLEN    (MAXLEN),
@@ -81,8 +84,43 @@ module formal_frame_sync #(
       .word_is_sum1   (word_is_sum1),
       .lock_next      (lock_next),
       .frame_boundary (frame_boundary),
-      .sync_errors    (sync_errors)
+      .sync_errors    (sync_errors),
+      .frame_close    (frame_close),
+      .frame_confirmed(frame_confirmed)
   );
+
+  // Fletcher sums and check match of partition D: not reset (datapath), so they start free.
+  reg [WORD_W-1:0] sum1_reg;
+  reg [WORD_W-1:0] sum2_reg;
+  reg check_match_reg;
+  wire [WORD_W-1:0] sum1_next;
+  wire [WORD_W-1:0] sum2_next;
+  wire check_match_next;
+  wire sum_ok;
+
+  usher_fletcher u_fletcher (
+      .word_valid      (word_valid),
+      .word_first      (word_first),
+      .word_is_data    (word_is_data),
+      .word_is_sum2    (word_is_sum2),
+      .word_is_sum1    (word_is_sum1),
+      .word_data       (word_data),
+      .sum1            (sum1_reg),
+      .sum2            (sum2_reg),
+      .check_match     (check_match_reg),
+      .frame_close     (frame_close),
+      .frame_confirmed (frame_confirmed),
+      .sum1_next       (sum1_next),
+      .sum2_next       (sum2_next),
+      .check_match_next(check_match_next),
+      .sum_ok          (sum_ok)
+  );
+
+  always @(posedge clk) begin
+    sum1_reg <= sum1_next;
+    sum2_reg <= sum2_next;
+    check_match_reg <= check_match_next;
+  end
 
   // Reference: the shifted word, its error count, and the bits since the sync word end.
   wire ref_data_bit = bit_decision ^ polarity_reg;
@@ -212,5 +250,18 @@ module formal_frame_sync #(
       SYNC_W - ref_errs : ref_errs)));
   fs_words_only_in_lock :
   assert property (@(posedge clk) !check || !word_valid || (fs_state_reg == FS_LOCK));
+  // Frame close: at a frame boundary in LOCK, confirmed by a match in the frame's polarity;
+  // never on the bit of a word event
+  fs_frame_close :
+  assert property (@(posedge clk)
+      !check || (frame_close == (ref_boundary && (fs_state_reg == FS_LOCK))));
+  fs_frame_confirmed :
+  assert property (@(posedge clk) !check || !frame_close || (frame_confirmed == ref_match));
+  fs_close_not_on_word :
+  assert property (@(posedge clk) !check || !(frame_close && word_valid));
+  // A frame is marked good only at a confirmed close with matched checksum words
+  fs_good_close_confirmed :
+  assert property (@(posedge clk)
+      !check || !sum_ok || (frame_close && frame_confirmed && check_match_reg));
 
 endmodule

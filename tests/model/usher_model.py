@@ -230,10 +230,13 @@ def dco_advance(carrier_phase, carrier_freq, phase_w=24, carrier_inc=3355443):
 
 
 # ---------------------------------------------------------------- 5.2 mixer
-def mixer(sample, dco_sin, dco_cos):
-    """(mix_i, mix_q) = x cos and -x sin, rounded; the negation precedes the rounding."""
-    mix_i = (sample * dco_cos + MIX_ROUND) >> MIX_SHIFT
-    mix_q = (-(sample * dco_sin) + MIX_ROUND) >> MIX_SHIFT
+def mixer(sample, dco_sin, dco_cos, smp_w=12):
+    """(mix_i, mix_q) = x cos and -x sin, rounded; the negation precedes the rounding. Each
+    is limited to 2^(SMP_W-1) - 1: below SMP_W = 12, x = -2^(SMP_W-1) with |dco| near 2047
+    rounds to +2^(SMP_W-1); the lower end needs no limit."""
+    mix_max = (1 << (smp_w - 1)) - 1
+    mix_i = min((sample * dco_cos + MIX_ROUND) >> MIX_SHIFT, mix_max)
+    mix_q = min((-(sample * dco_sin) + MIX_ROUND) >> MIX_SHIFT, mix_max)
     return mix_i, mix_q
 
 
@@ -373,13 +376,16 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
     """One step of the frame synchronizer (specification section 6).
 
     Returns the _next context fields, the word event, lock_next, frame_boundary (a bit in
-    CHECK, VERIFY or LOCK with bit_count + 1 = L) and sync_errors (the matched-polarity error
-    count at that boundary). word_index, word_data and the word kind flags are meaningful
-    only with word_valid, sync_errors only with frame_boundary; they are 0 otherwise."""
+    CHECK, VERIFY or LOCK with bit_count + 1 = L), sync_errors (the matched-polarity error
+    count at that boundary), frame_close (a frame boundary with fs_state = LOCK: the slot's
+    frame closes) and frame_confirmed (errs <= E: the next sync word matched in the
+    polarity the frame was read with). word_index, word_data and the word kind flags are
+    meaningful only with word_valid, sync_errors only with frame_boundary, frame_confirmed
+    only with frame_close; they are 0 otherwise."""
     out = dict(fs_state_next=fs_state, shift_reg_next=shift_reg, polarity_next=polarity,
                bit_count_next=bit_count, miss_count_next=miss_count, word_valid=0, word_index=0,
                word_data=0, word_first=0, word_is_data=0, word_is_sum2=0, word_is_sum1=0,
-               frame_boundary=0, sync_errors=0)
+               frame_boundary=0, sync_errors=0, frame_close=0, frame_confirmed=0)
     if bit_valid:
         line_bit = bit_decision ^ polarity
         shift_next = ((shift_reg << 1) | line_bit) & SYNC_MASK
@@ -400,6 +406,10 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
             out["frame_boundary"] = 1
             # An inverted hit in LOCK counts its errors against the inverted word.
             out["sync_errors"] = SYNC_W - errs if fs_state == FS_LOCK and not match and inverted else errs
+            if fs_state == FS_LOCK:
+                # Frame close: an inverted hit (a cycle slip) or a miss does not confirm the frame.
+                out["frame_close"] = 1
+                out["frame_confirmed"] = int(match)
             if fs_state == FS_CHECK:
                 out["fs_state_next"] = FS_VERIFY if match else FS_SCAN
             elif fs_state == FS_VERIFY:
@@ -435,9 +445,11 @@ def fletcher_mod(value):
 
 
 def fletcher(word_valid, word_first, word_is_data, word_is_sum2, word_is_sum1, word_data, sum1, sum2,
-             sum2_match):
-    """Fletcher-32 step. sum_ok is meaningful only with word_is_sum1."""
-    sum1_next, sum2_next, sum2_match_next = sum1, sum2, sum2_match
+             check_match, frame_close=0, frame_confirmed=0):
+    """Fletcher-32 step: the running sums over the data words, check_match over the received
+    sum2 and sum1 words, and sum_ok = frame_close and frame_confirmed and check_match (the
+    frame close of section 6, meaningful with frame_close)."""
+    sum1_next, sum2_next, check_match_next = sum1, sum2, check_match
     word = fletcher_mod(word_data)
     if word_valid and word_first:
         sum1_next = word
@@ -446,20 +458,51 @@ def fletcher(word_valid, word_first, word_is_data, word_is_sum2, word_is_sum1, w
         sum1_next = fletcher_mod(sum1 + word_data)
         sum2_next = fletcher_mod(sum2 + sum1_next)
     elif word_valid and word_is_sum2:
-        sum2_match_next = int(word == sum2)
-    sum_ok = int(bool(sum2_match) and word == sum1)
-    return dict(sum1_next=sum1_next, sum2_next=sum2_next, sum2_match_next=sum2_match_next, sum_ok=sum_ok)
+        check_match_next = int(word == sum2)
+    elif word_valid and word_is_sum1:
+        check_match_next = int(bool(check_match) and word == sum1)
+    sum_ok = int(bool(frame_close) and bool(frame_confirmed) and bool(check_match))
+    return dict(sum1_next=sum1_next, sum2_next=sum2_next, check_match_next=check_match_next, sum_ok=sum_ok)
 
 
 # ---------------------------------------------------------------- 4.3 configuration check
-def cfg_check(channel, enable, bit_rate, frame_len, channels=8, phase_w=24, maxlen=256):
+SYNC_CHECK_OFFSETS = 8
+
+
+def sync_distance(sync_word, offset):
+    """d_k = popcount(S[31-k:0] xor S[31:k]): the bits of the 32 - k overlap in which the
+    sync word S differs from itself shifted by k bits (4.3, sync-word check; d_1 counts the
+    transitions)."""
+    word = int(sync_word) & SYNC_MASK
+    return bin((word ^ (word >> offset)) & ((1 << (SYNC_W - offset)) - 1)).count("1")
+
+
+def sync_transitions(sync_word):
+    """Transitions of a sync word: d_1."""
+    return sync_distance(sync_word, 1)
+
+
+def sync_word_ok(sync_word, sync_errs=2):
+    """The sync-word check (4.3): for every k = 1 .. SYNC_CHECK_OFFSETS, SYNC_ERRS < d_k and
+    d_k + k < 32 - SYNC_ERRS, so that no window 1 to 8 bits off matches in either polarity."""
+    for offset in range(1, SYNC_CHECK_OFFSETS + 1):
+        distance = sync_distance(sync_word, offset)
+        if not (sync_errs < distance and distance + offset < SYNC_W - sync_errs):
+            return False
+    return True
+
+
+def cfg_check(channel, enable, bit_rate, frame_len, sync_word, channels=8, phase_w=24, maxlen=256, sync_errs=2):
     """'drop' (channel >= CHANNELS), 'disable' (enable = 0), 'enable', or 'reject'
-    (enable = 1 with bad settings: err_input set, applies as a disable)."""
+    (enable = 1 with bad settings: a frame length outside 1 .. MAXLEN, a bit-rate word
+    outside [BIT_RATE_MIN, BIT_RATE_MAX] or a sync word that fails the sync-word check;
+    err_input set, applies as a disable). A disable write is not checked."""
     if channel >= channels:
         return "drop"
     if not enable:
         return "disable"
-    if 1 <= frame_len <= maxlen and bit_rate_min(phase_w) <= bit_rate <= bit_rate_max(phase_w):
+    if (1 <= frame_len <= maxlen and bit_rate_min(phase_w) <= bit_rate <= bit_rate_max(phase_w)
+            and sync_word_ok(sync_word, sync_errs)):
         return "enable"
     return "reject"
 
@@ -479,7 +522,7 @@ def initial_context(bit_rate_word, smp_w=12, phase_w=24):
                 agc_code=agc_initial(bit_rate_word, smp_w, phase_w), agc_average=AGC_AVG_INIT << AGC_AVG_FRAC,
                 prev_abs_i=0, prev_norm_i=0, prev_norm_q=0, lock_average=0, carrier_lock=0,
                 fs_state=FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0,
-                sum1=0, sum2=0, sum2_match=0)
+                sum1=0, sum2=0, check_match=0)
 
 
 @functools.lru_cache(maxsize=None)
@@ -494,8 +537,10 @@ class ChannelModel:
 
     Outputs, in order: bits (sample index, bit_decision, polarity used), lock_events
     (sample index, 1 entering / 0 leaving LOCK), frames (dicts: channel, words, sum_ok,
-    index of the sample that completed the sum1 word) and, with trace=True, one trace
-    record per strobe (TRACE_FIELDS, values after the update)."""
+    index of the sample of the frame close, the boundary 32 bits after the sum1 word) and,
+    with trace=True, one trace record per strobe (TRACE_FIELDS, values after the update).
+    A frame enters frames only at its close: one whose slot has not closed when the channel
+    stops (cfg write, reset, end of the samples) is never delivered."""
 
     def __init__(self, settings, channel=0, trace=False, **params):
         self.params = dict(DEFAULTS)
@@ -534,7 +579,8 @@ class ChannelModel:
                           ctx["polarity"], ctx["bit_count"], ctx["miss_count"], prm["maxlen"],
                           prm["sync_errs"], prm["miss_limit"])
         check = fletcher(sync["word_valid"], sync["word_first"], sync["word_is_data"], sync["word_is_sum2"],
-                         sync["word_is_sum1"], sync["word_data"], ctx["sum1"], ctx["sum2"], ctx["sum2_match"])
+                         sync["word_is_sum1"], sync["word_data"], ctx["sum1"], ctx["sum2"], ctx["check_match"],
+                         sync["frame_close"], sync["frame_confirmed"])
         if sync["lock_next"] != int(ctx["fs_state"] == FS_LOCK):
             self.lock_events.append((index, sync["lock_next"]))
         if sync["frame_boundary"]:
@@ -547,14 +593,17 @@ class ChannelModel:
                 self.words_in_frame = []
             if sync["word_is_data"] and self.words_in_frame is not None:
                 self.words_in_frame.append(sync["word_data"])
-            if sync["word_is_sum1"] and self.words_in_frame is not None:
-                self.frames.append(dict(channel=self.channel, words=self.words_in_frame,
-                                        sum_ok=check["sum_ok"], index=index))
-                self.words_in_frame = None
+        if sync["frame_close"]:
+            # Every slot that ends in LOCK started in LOCK, so all its words were assembled.
+            words = self.words_in_frame
+            if words is None or len(words) != cfg["frame_len"]:
+                raise AssertionError("frame close at sample %d without a whole frame" % index)
+            self.frames.append(dict(channel=self.channel, words=words, sum_ok=check["sum_ok"], index=index))
+            self.words_in_frame = None
         ctx.update(fs_state=sync["fs_state_next"], shift_reg=sync["shift_reg_next"],
                    polarity=sync["polarity_next"], bit_count=sync["bit_count_next"],
                    miss_count=sync["miss_count_next"], sum1=check["sum1_next"], sum2=check["sum2_next"],
-                   sum2_match=check["sum2_match_next"])
+                   check_match=check["check_match_next"])
 
     def _record(self, index, mid, phase_error, timing_error, norm_i, norm_q, fll_error):
         if self.trace is not None:
@@ -605,7 +654,7 @@ class ChannelModel:
         carrier_adv = dco_advance(ctx["carrier_phase"], ctx["carrier_freq"], phase_w, prm["carrier_inc"])
         bit_adv, mid, boundary = bit_nco(ctx["bit_phase"], cfg["bit_rate"], ctx["bit_rate_adjust"], phase_w)
         dco_sin, dco_cos = dco_lookup(table_address(ctx["carrier_phase"], phase_w, table_w), table_w)
-        mix_i, mix_q = mixer(sample, dco_sin, dco_cos)
+        mix_i, mix_q = mixer(sample, dco_sin, dco_cos, prm["smp_w"])
         dump = integrator(mix_i, mix_q, ctx["acc_i"], ctx["acc_q"], ctx["first_half_i"], mid, boundary)
         self._loops(dump, mid, boundary, carrier_adv, bit_adv, index)
 
@@ -617,7 +666,7 @@ class ChannelModel:
         phase_w, table_w = prm["phase_w"], prm["dco_table_w"]
         boundary = 1 - mid
         dco_sin, dco_cos = dco_lookup(table_address(carrier_phase, phase_w, table_w), table_w)
-        mix_i, mix_q = mixer(sample, dco_sin, dco_cos)
+        mix_i, mix_q = mixer(sample, dco_sin, dco_cos, prm["smp_w"])
         dump = integrator(mix_i, mix_q, ctx["acc_i"], ctx["acc_q"], ctx["first_half_i"], mid, boundary)
         self._loops(dump, mid, boundary, carrier_adv, bit_adv, index)
 
@@ -653,8 +702,11 @@ class ChannelModel:
                 phases = (carrier_phase + carrier_step * np.arange(summed, dtype=np.int64)) & phase_mask
                 address = phases >> address_shift
                 window = samples[position:position + summed]
-                ctx["acc_i"] += int(((window * cos_full[address] + MIX_ROUND) >> MIX_SHIFT).sum())
-                ctx["acc_q"] += int(((-(window * sin_full[address]) + MIX_ROUND) >> MIX_SHIFT).sum())
+                mix_max = (1 << (prm["smp_w"] - 1)) - 1
+                mix_i = np.minimum((window * cos_full[address] + MIX_ROUND) >> MIX_SHIFT, mix_max)
+                mix_q = np.minimum((-(window * sin_full[address]) + MIX_ROUND) >> MIX_SHIFT, mix_max)
+                ctx["acc_i"] += int(mix_i.sum())
+                ctx["acc_q"] += int(mix_q.sum())
             if not has_strobe:
                 ctx["carrier_phase"] = (carrier_phase + carrier_step * count) & phase_mask
                 ctx["bit_phase"] = bit_phase + bit_step * count
@@ -723,8 +775,8 @@ def run_block(stim, fast=True, **params):
                 epochs.append(_new_epoch())
                 continue
             cfg = dict(zip(CFG_COLUMNS, (int(v) for v in row)))
-            action = cfg_check(channel, cfg["enable"], cfg["bit_rate"], cfg["frame_len"], prm["channels"],
-                               prm["phase_w"], prm["maxlen"])
+            action = cfg_check(channel, cfg["enable"], cfg["bit_rate"], cfg["frame_len"], cfg["sync_word"],
+                               prm["channels"], prm["phase_w"], prm["maxlen"], prm["sync_errs"])
             if action == "drop":
                 continue
             retire(at)

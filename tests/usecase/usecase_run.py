@@ -283,8 +283,9 @@ def check_frame_lengths(checks, log, chans):
 
 
 def check_no_frame_lost(checks, log, out_dir, channel, chan):
-    """Every transmitted frame that starts after lock and ends before the stimulus does was
-    delivered (truth, independent of the model)."""
+    """Every transmitted frame that starts after lock and closes before the stimulus ends was
+    delivered (truth, independent of the model). A frame closes at the end of the next sync
+    word (specification, Frame close), 32 bits after its sum1 word."""
     stim = np.load(os.path.join(out_dir, "stim.npz"))
     starts = np.asarray(stim["frame_start_%d" % channel])
     total = len(stim["samples_%d" % channel])
@@ -294,7 +295,7 @@ def check_no_frame_lost(checks, log, out_dir, channel, chan):
         checks.expect(False, "channel %d: no lock, cannot count frames" % channel)
         return
     lock_sample = edges[0][2]
-    frame_samples = 16 * (int(chan["frame_words"]) + 2) * samples_per_bit
+    frame_samples = 16 * (int(chan["frame_words"]) + 4) * samples_per_bit
     sent = int(np.sum((starts >= lock_sample + samples_per_bit) & (starts + frame_samples + 2 * samples_per_bit < total)))
     delivered = len(events_of(log, "frame", channel=channel))
     checks.expect(delivered >= sent, "channel %d: %d frames delivered, %d transmitted wholly after LOCK" % (
