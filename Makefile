@@ -55,7 +55,7 @@ MOD_ILLEGAL := SMP_W-7 SMP_W-17 PHASE_W-19 PHASE_W-29 DCO_TABLE_W-5 DCO_TABLE_W-
 
 # The one place for the source format; the RTL is written in this format
 VERIBLE_FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
-FORMAT_SOURCES := $(shell cd $(ROOT) && ls rtl/*.v && find tests -name '*.sv' | sort)
+FORMAT_SOURCES := $(shell cd $(ROOT) && ls rtl/*.v rtl/*.vh && find tests -name '*.sv' -o -name '*.svh' | sort)
 
 YOSYS := yosys
 ELAB_SCRIPT := flow/elab.tcl

@@ -14,27 +14,29 @@ ctrl_seed = $(shell awk '$$1 == "$(1)" { print $$2 }' $(CTRL_SEEDS))
 
 # ctrl_verilator_rule NAME DIR TOP TB_SOURCE RTL_FILES PARAMETERS
 define ctrl_verilator_rule
-$(CTRL_BUILD)/$(2)/V$(3): $(4) $(5) $(CTRL_CHECKERS) $(RTL_INCDIR)/usher_defs.vh $(CTRL_SEEDS)
+$(CTRL_BUILD)/$(2)/V$(3): $(4) $(5) $(CTRL_CHECKERS) $(wildcard $(RTL_INCDIR)/*.vh) $(CTRL_SEEDS) \
+		$(UNIT_COMMON_INCLUDES)
 	@mkdir -p $(CTRL_BUILD)/$(2)
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) --timescale 1ns/1ps --top-module $(3) $(6) -I$(RTL_INCDIR) \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) --timescale 1ns/1ps --top-module $(3) $(6) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) \
 		-Mdir $(CTRL_BUILD)/$(2) -o V$(3) $(5) $(CTRL_CHECKERS) $(4) > $(CTRL_BUILD)/$(2)/build.log 2>&1 \
 		|| { tail -30 $(CTRL_BUILD)/$(2)/build.log; exit 1; }
 endef
 
 # ctrl_icarus_rule NAME DIR TOP TB_SOURCE RTL_FILES PARAMETERS
 define ctrl_icarus_rule
-$(CTRL_BUILD)/$(2)/$(3).vvp: $(4) $(5) $(RTL_INCDIR)/usher_defs.vh $(CTRL_SEEDS)
+$(CTRL_BUILD)/$(2)/$(3).vvp: $(4) $(5) $(wildcard $(RTL_INCDIR)/*.vh) $(CTRL_SEEDS) $(UNIT_COMMON_INCLUDES)
 	@mkdir -p $(CTRL_BUILD)/$(2)
-	$(IVERILOG) -s $(3) $(6) -I $(RTL_INCDIR) -o $$@ $(5) $(4)
+	$(IVERILOG) -s $(3) $(6) -I $(RTL_INCDIR) -I $(UNIT_COMMON_DIR) -o $$@ $(5) $(4)
 endef
 
-CTRL_ISSUE_TB := $(ROOT)/tests/unit/issue/tb_issue.sv
+CTRL_ISSUE_TB := $(ROOT)/tests/unit/issue/tb_issue.sv $(UNIT_COMMON_SOURCES)
 CTRL_ISSUE_RTL := $(RTL_SOURCES)
-CTRL_CFG_TB := $(ROOT)/tests/unit/cfg_store/tb_cfg_store.sv
+CTRL_CFG_TB := $(ROOT)/tests/unit/cfg_store/tb_cfg_store.sv $(UNIT_COMMON_SOURCES)
 CTRL_CFG_RTL := $(RTL_SOURCES)
-CTRL_RF_TB := $(ROOT)/tests/unit/ctx_rf/tb_ctx_rf_lane.sv $(ROOT)/tests/unit/ctx_rf/tb_ctx_rf.sv
+CTRL_RF_TB := $(ROOT)/tests/unit/ctx_rf/tb_ctx_rf_lane.sv $(ROOT)/tests/unit/ctx_rf/tb_ctx_rf.sv \
+	$(UNIT_COMMON_SOURCES)
 CTRL_RF_RTL := $(RTL_SOURCES)
-CTRL_BIND_TB := $(ROOT)/tests/unit/issue/tb_ctrl_bind.sv
+CTRL_BIND_TB := $(ROOT)/tests/unit/issue/tb_ctrl_bind.sv $(UNIT_COMMON_SOURCES)
 
 # usher_issue at CHANNELS = 8 (default), 1 and 16
 $(eval $(call ctrl_verilator_rule,unit_issue,issue,tb_issue,$(CTRL_ISSUE_TB),$(CTRL_ISSUE_RTL),-GCHANNELS=8))
@@ -64,6 +66,27 @@ $(RESULTS)/unit_issue_ch1_icarus.status: $(CTRL_BUILD)/issue_ch1/tb_issue.vvp
 $(RESULTS)/unit_issue_ch16_icarus.status: $(CTRL_BUILD)/issue_ch16/tb_issue.vvp
 	@$(RUN_TEST) unit_issue_ch16_icarus $(VVP) -n $< +seed=$(call ctrl_seed,issue)
 
+# usher_issue with usher_cfg_store under a steady 16-slot multiplexer, cfg writes at every
+# offset against one channel's slot (Issue stage, rule 1): CHANNELS = 16 and 8
+CTRL_CFG_RATE_TB := $(ROOT)/tests/unit/issue/tb_issue_cfg_rate.sv \
+	$(ROOT)/tests/checkers/usher_issue_model.sv $(UNIT_COMMON_SOURCES)
+$(eval $(call ctrl_verilator_rule,unit_issue_cfg_rate,issue_cfg_rate,tb_issue_cfg_rate,$(CTRL_CFG_RATE_TB),$(RTL_SOURCES),-GCHANNELS=16))
+$(eval $(call ctrl_verilator_rule,unit_issue_cfg_rate_ch8,issue_cfg_rate_ch8,tb_issue_cfg_rate,$(CTRL_CFG_RATE_TB),$(RTL_SOURCES),-GCHANNELS=8))
+$(eval $(call ctrl_icarus_rule,unit_issue_cfg_rate_icarus,issue_cfg_rate,tb_issue_cfg_rate,$(CTRL_CFG_RATE_TB),$(RTL_SOURCES),-Ptb_issue_cfg_rate.CHANNELS=16))
+$(eval $(call ctrl_icarus_rule,unit_issue_cfg_rate_ch8_icarus,issue_cfg_rate_ch8,tb_issue_cfg_rate,$(CTRL_CFG_RATE_TB),$(RTL_SOURCES),-Ptb_issue_cfg_rate.CHANNELS=8))
+
+TESTS += unit_issue_cfg_rate unit_issue_cfg_rate_ch8
+TESTS += unit_issue_cfg_rate_icarus unit_issue_cfg_rate_ch8_icarus
+
+$(RESULTS)/unit_issue_cfg_rate.status: $(CTRL_BUILD)/issue_cfg_rate/Vtb_issue_cfg_rate
+	@$(RUN_TEST) unit_issue_cfg_rate $< +seed=$(call ctrl_seed,issue-cfg-rate) +verilator+rand+reset+2 +verilator+seed+$(call ctrl_seed,issue-cfg-rate-initial)
+$(RESULTS)/unit_issue_cfg_rate_ch8.status: $(CTRL_BUILD)/issue_cfg_rate_ch8/Vtb_issue_cfg_rate
+	@$(RUN_TEST) unit_issue_cfg_rate_ch8 $< +seed=$(call ctrl_seed,issue-cfg-rate) +verilator+rand+reset+2 +verilator+seed+$(call ctrl_seed,issue-cfg-rate-initial)
+$(RESULTS)/unit_issue_cfg_rate_icarus.status: $(CTRL_BUILD)/issue_cfg_rate/tb_issue_cfg_rate.vvp
+	@$(RUN_TEST) unit_issue_cfg_rate_icarus $(VVP) -n $< +seed=$(call ctrl_seed,issue-cfg-rate)
+$(RESULTS)/unit_issue_cfg_rate_ch8_icarus.status: $(CTRL_BUILD)/issue_cfg_rate_ch8/tb_issue_cfg_rate.vvp
+	@$(RUN_TEST) unit_issue_cfg_rate_ch8_icarus $(VVP) -n $< +seed=$(call ctrl_seed,issue-cfg-rate)
+
 # usher_cfg_store: (CHANNELS, PHASE_W, MAXLEN) = (8, 24, 256), (1, 20, 1), (16, 28, 1024)
 CTRL_CFG_P8 := -GCHANNELS=8 -GPHASE_W=24 -GMAXLEN=256
 CTRL_CFG_P1 := -GCHANNELS=1 -GPHASE_W=20 -GMAXLEN=1
@@ -77,6 +100,22 @@ $(eval $(call ctrl_icarus_rule,unit_cfg_store_ch16_icarus,cfg_store_ch16,tb_cfg_
 
 TESTS += unit_cfg_store unit_cfg_store_ch1 unit_cfg_store_ch16
 TESTS += unit_cfg_store_icarus unit_cfg_store_ch1_icarus unit_cfg_store_ch16_icarus
+
+# usher_cfg_store at both ends of the SYNC_ERRS range (sync-word check), default otherwise
+CTRL_CFG_S0 := $(CTRL_CFG_P8) -GSYNC_ERRS=0
+CTRL_CFG_S7 := $(CTRL_CFG_P8) -GSYNC_ERRS=7
+$(eval $(call ctrl_verilator_rule,unit_cfg_store_sync0,cfg_store_sync0,tb_cfg_store,$(CTRL_CFG_TB),$(CTRL_CFG_RTL),$(CTRL_CFG_S0)))
+$(eval $(call ctrl_verilator_rule,unit_cfg_store_sync7,cfg_store_sync7,tb_cfg_store,$(CTRL_CFG_TB),$(CTRL_CFG_RTL),$(CTRL_CFG_S7)))
+$(eval $(call ctrl_icarus_rule,unit_cfg_store_sync7_icarus,cfg_store_sync7,tb_cfg_store,$(CTRL_CFG_TB),$(CTRL_CFG_RTL),$(subst -G,-Ptb_cfg_store.,$(CTRL_CFG_S7))))
+
+TESTS += unit_cfg_store_sync0 unit_cfg_store_sync7 unit_cfg_store_sync7_icarus
+
+$(RESULTS)/unit_cfg_store_sync0.status: $(CTRL_BUILD)/cfg_store_sync0/Vtb_cfg_store
+	@$(RUN_TEST) unit_cfg_store_sync0 $< +seed=$(call ctrl_seed,cfg-store) +verilator+rand+reset+2 +verilator+seed+$(call ctrl_seed,cfg-store-initial)
+$(RESULTS)/unit_cfg_store_sync7.status: $(CTRL_BUILD)/cfg_store_sync7/Vtb_cfg_store
+	@$(RUN_TEST) unit_cfg_store_sync7 $< +seed=$(call ctrl_seed,cfg-store) +verilator+rand+reset+2 +verilator+seed+$(call ctrl_seed,cfg-store-initial)
+$(RESULTS)/unit_cfg_store_sync7_icarus.status: $(CTRL_BUILD)/cfg_store_sync7/tb_cfg_store.vvp
+	@$(RUN_TEST) unit_cfg_store_sync7_icarus $(VVP) -n $< +seed=$(call ctrl_seed,cfg-store)
 # Reset value of s_cfg_ready: high in the first cycle after reset (Configuration)
 TESTS += unit_cfg_store_reset_ready
 # cfg_accepted at the handshake of a dropped write of a bad channel (Unit interfaces)
@@ -132,13 +171,19 @@ CTRL_OWN_CHECKERS := tests/checkers/usher_issue_checker.sv tests/checkers/usher_
 	tests/checkers/usher_pipeline_checker.sv tests/checkers/usher_bind_ctrl.sv
 CTRL_RTL_LIST := $(filter rtl/%.v,$(shell cat $(ROOT)/rtl/usher_demod.f))
 
-CTRL_HARNESS_issue := --top-module tb_issue -GCHANNELS=8 tests/unit/issue/tb_issue.sv
-CTRL_HARNESS_cfg_store := --top-module tb_cfg_store -GCHANNELS=8 tests/unit/cfg_store/tb_cfg_store.sv
-CTRL_HARNESS_bind := --top-module tb_ctrl_bind -GCHANNELS=8 tests/unit/issue/tb_ctrl_bind.sv
+# The unit benches' shared clock and includes, in the copied tree
+CTRL_UNIT_COMMON := +incdir+tests/unit/common tests/unit/common/tb_clock.sv
+CTRL_HARNESS_issue := --top-module tb_issue -GCHANNELS=8 tests/unit/issue/tb_issue.sv $(CTRL_UNIT_COMMON)
+CTRL_HARNESS_cfg_store := --top-module tb_cfg_store -GCHANNELS=8 tests/unit/cfg_store/tb_cfg_store.sv \
+	$(CTRL_UNIT_COMMON)
+CTRL_HARNESS_bind := --top-module tb_ctrl_bind -GCHANNELS=8 tests/unit/issue/tb_ctrl_bind.sv $(CTRL_UNIT_COMMON)
+CTRL_HARNESS_cfg_rate := --top-module tb_issue_cfg_rate -GCHANNELS=16 tests/unit/issue/tb_issue_cfg_rate.sv \
+	tests/checkers/usher_issue_model.sv $(CTRL_UNIT_COMMON)
 CTRL_HARNESS_top := --top-module tb_top $(CTRL_TOP_TB)
 CTRL_RUN_issue := +seed=$(call ctrl_seed,issue)
 CTRL_RUN_cfg_store := +seed=$(call ctrl_seed,cfg-store)
 CTRL_RUN_bind := +seed=$(call ctrl_seed,ctrl-bind)
+CTRL_RUN_cfg_rate := +seed=$(call ctrl_seed,issue-cfg-rate)
 CTRL_RUN_top = $$$$(cat stim/plusargs.txt)
 CTRL_PREPARE_top = $(PYTHON) tests/model/usher_stim.py stim tests/cases/top_smoke.json stim && \
 	$(PYTHON) tests/model/usher_stim.py expect stim &&
@@ -179,6 +224,21 @@ $(eval $(call ctrl_plant,cfg_restart_kept,cfg_store,rtl/usher_cfg_store.v,usher_
 $(eval $(call ctrl_plant,cfg_enable_every_channel,cfg_store,rtl/usher_cfg_store.v,usher_cfg_store_checker: a channel enable changed,wire enable_next = channel_apply ? hold_enable_reg : enable_reg;,wire enable_next = apply_now ? hold_enable_reg : enable_reg;))
 $(eval $(call ctrl_plant,cfg_ready_combinational,cfg_store,rtl/usher_cfg_store.v,usher_cfg_store_checker: s_cfg_ready,assign s_cfg_ready = s_cfg_ready_reg;,assign s_cfg_ready = s_cfg_ready_reg || !s_cfg_valid;))
 $(eval $(call ctrl_plant,tb_cfg_source_ignores_ready,cfg_store,tests/unit/cfg_store/tb_cfg_store.sv,usher_cfg_store_checker: s_cfg source,if (!s_cfg_valid || cfg_fired) begin,if (1'b1) begin))
+# The sync-word check (Configuration, sync-word check) at offset 1 only, at offsets 1 .. 7,
+# without its same-polarity or its inverted limit, each limit off by one, and the inverted
+# limit without the k line bits of the window (d_k < 31 - SYNC_ERRS at every k)
+$(eval $(call ctrl_plant,cfg_sync_offset_one,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,wire cfg_sync_word_ok = &sync_offset_ok;,wire cfg_sync_word_ok = sync_offset_ok[0];))
+$(eval $(call ctrl_plant,cfg_sync_offsets_seven,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,localparam SYNC_CHECK_OFFSETS = 8;,localparam SYNC_CHECK_OFFSETS = 7;))
+$(eval $(call ctrl_plant,cfg_sync_no_same_limit,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,(overlap_distance > DISTANCE_MIN_EXCLUDED) &&,1'b1 &&))
+$(eval $(call ctrl_plant,cfg_sync_no_inverted_limit,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,(overlap_distance < DISTANCE_LIMIT_EXCLUDED);,1'b1;))
+$(eval $(call ctrl_plant,cfg_sync_same_off_by_one,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,(overlap_distance > DISTANCE_MIN_EXCLUDED),(overlap_distance >= DISTANCE_MIN_EXCLUDED)))
+$(eval $(call ctrl_plant,cfg_sync_inv_off_by_one,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,SYNC_W - SYNC_ERRS - offset;,SYNC_W - SYNC_ERRS - offset + 1;))
+$(eval $(call ctrl_plant,cfg_sync_inv_without_k,cfg_store,rtl/usher_cfg_store.v,tb_cfg_store .*cfg_hold_enable differs from the checked enable,SYNC_W - SYNC_ERRS - offset;,SYNC_W - SYNC_ERRS - 1;))
+# The head behind a held write waits in the cycle the write applies (the Issue stage's rule 1
+# lets it go on), and a head that goes on then keeps the old enable and restart flag
+$(eval $(call ctrl_plant,issue_cfg_head_waits,cfg_rate,rtl/usher_issue.v,tb_issue_cfg_rate .*s_smp_ready low outside reset,wire head_waits_cfg = head_after_cfg && !cfg_apply_now;,wire head_waits_cfg = head_after_cfg;))
+$(eval $(call ctrl_plant,issue_cfg_head_waits_unit,issue,rtl/usher_issue.v,tb_issue .*differs from the reference,wire head_waits_cfg = head_after_cfg && !cfg_apply_now;,wire head_waits_cfg = head_after_cfg;))
+$(eval $(call ctrl_plant,issue_cfg_head_old_enable,cfg_rate,rtl/usher_issue.v,tb_issue_cfg_rate .*differs from the reference model,wire head_with_cfg = head_after_cfg && cfg_apply_now;,wire head_with_cfg = 1'b0;))
 $(eval $(call ctrl_plant,demod_stage_channel,bind,rtl/usher_issue.v,usher_pipeline_checker: two samples,stage_channel_reg[(shift_stage_index-1)*CHANNEL_W+:CHANNEL_W];,stage_channel_reg[(shift_stage_index-1)*CHANNEL_W+:CHANNEL_W] ^ 4'd1;))
 $(eval $(call ctrl_plant,demod_err_input_not_sticky,bind,rtl/usher_demod.v,usher_pipeline_checker: err_input fell,wire err_input_next = bad_channel || cfg_error || (err_input_reg && !err_clear);,wire err_input_next = bad_channel || cfg_error;))
 $(eval $(call ctrl_plant,demod_err_overrun_no_cause,bind,rtl/usher_demod.v,usher_pipeline_checker: err_overrun rose,wire err_overrun_next = overrun || (err_overrun_reg && !err_clear);,wire err_overrun_next = overrun || bad_channel || (err_overrun_reg && !err_clear);))

@@ -7,7 +7,7 @@
 DP_BUILD := $(BUILD)/unit_dp
 DP_SOURCE := $(ROOT)/tests/unit
 DP_SEED_FILE := $(ROOT)/tests/cases/dp_seeds.txt
-DP_GENERATOR_INPUTS := $(ROOT)/tests/model/usher_model.py $(DP_SEED_FILE)
+DP_GENERATOR_INPUTS := $(ROOT)/tests/model/usher_model.py $(DP_SEED_FILE) $(UNIT_VECTORS_PY)
 DP_VERILATOR_SEED := $(shell awk '$$1 == "verilator-initial" { print $$2 }' $(DP_SEED_FILE))
 DP_STATUS :=
 
@@ -22,9 +22,9 @@ $$(dp_$(1)_$(2)_dir)/vectors.txt: $(DP_SOURCE)/$(1)/gen_$(1).py $(DP_GENERATOR_I
 	$(PYTHON) $$< $$@ $(3)
 
 $$(dp_$(1)_$(2)_dir)/obj/Vtb_$(1): $(DP_SOURCE)/$(1)/tb_$(1).sv $(filter %/usher_$(1).v,$(RTL_SOURCES)) \
-    $(RTL_INCDIR)/usher_defs.vh
+    $(wildcard $(RTL_INCDIR)/*.vh) $(UNIT_COMMON_SOURCES) $(UNIT_COMMON_INCLUDES)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	$(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) --top-module tb_$(1) $(addprefix -G,$(3)) \
+	$(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) --top-module tb_$(1) $(addprefix -G,$(3)) \
 	    -Mdir $$(@D) -o Vtb_$(1) $$(filter %.sv %.v,$$^) > $$(@D)/verilator.log 2>&1 || \
 	    { cat $$(@D)/verilator.log; exit 1; }
 
@@ -38,9 +38,9 @@ endef
 # dp_icarus_test(UNIT): Icarus test unit_UNIT_icarus on the default parameters' vectors.
 define dp_icarus_test
 $(DP_BUILD)/$(1)/default/tb_$(1).vvp: $(DP_SOURCE)/$(1)/tb_$(1).sv $(filter %/usher_$(1).v,$(RTL_SOURCES)) \
-    $(RTL_INCDIR)/usher_defs.vh
+    $(wildcard $(RTL_INCDIR)/*.vh) $(UNIT_COMMON_SOURCES) $(UNIT_COMMON_INCLUDES)
 	@mkdir -p $$(@D)
-	$(IVERILOG) -I$(RTL_INCDIR) -s tb_$(1) -o $$@ $$(filter %.sv %.v,$$^)
+	$(IVERILOG) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) -s tb_$(1) -o $$@ $$(filter %.sv %.v,$$^)
 
 TESTS += unit_$(1)_icarus
 DP_STATUS += $(RESULTS)/unit_$(1)_icarus.status
@@ -56,6 +56,9 @@ $(foreach unit,$(DP_UNITS),$(eval $(call dp_icarus_test,$(unit))))
 $(eval $(call dp_verilator_test,dco,tw8_pw20,DCO_TABLE_W=8 PHASE_W=20 CARRIER_INC=209715))
 $(eval $(call dp_verilator_test,dco,tw12_pw28,DCO_TABLE_W=12 PHASE_W=28 CARRIER_INC=53687091))
 $(eval $(call dp_verilator_test,mixer,smp16,SMP_W=16))
+# Below SMP_W = 12 the one-LSB limit of the mixer acts (x = -2^(SMP_W-1), |dco| near 2047)
+$(eval $(call dp_verilator_test,mixer,smp8,SMP_W=8))
+$(eval $(call dp_verilator_test,mixer,smp11,SMP_W=11))
 $(eval $(call dp_verilator_test,bit_nco,pw20,PHASE_W=20))
 $(eval $(call dp_verilator_test,bit_nco,pw28,PHASE_W=28))
 $(eval $(call dp_verilator_test,integrator,smp16,SMP_W=16))

@@ -20,18 +20,20 @@ FRAME_RANDOM_INIT := +verilator+rand+reset+2 +verilator+seed+$(FRAME_INIT_SEED)
 
 # Verilator bench: $(1) build name, $(2) top module, $(3) sources, $(4) parameter flags
 define frame_verilate
-$(FRAME_BUILD)/$(1)/obj/V$(2): $(3)
+$(FRAME_BUILD)/$(1)/obj/V$(2): $(3) $(UNIT_COMMON_SOURCES) $(UNIT_COMMON_INCLUDES) \
+    $(wildcard $(RTL_INCDIR)/*.vh)
 	@mkdir -p $(FRAME_BUILD)/$(1)
-	@$(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) --top-module $(2) $(4) \
-	    -Mdir $(FRAME_BUILD)/$(1)/obj -o V$(2) $(3) > $(FRAME_BUILD)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) --top-module $(2) $(4) \
+	    -Mdir $(FRAME_BUILD)/$(1)/obj -o V$(2) $(3) $(UNIT_COMMON_SOURCES) > $(FRAME_BUILD)/$(1)/build.log 2>&1 \
 	    || (tail -40 $(FRAME_BUILD)/$(1)/build.log; exit 1)
 endef
 
 # Icarus bench: $(1) build name, $(2) top module, $(3) sources, $(4) parameter flags
 define frame_icarus
-$(FRAME_BUILD)/$(1)/$(2).vvp: $(3)
+$(FRAME_BUILD)/$(1)/$(2).vvp: $(3) $(UNIT_COMMON_SOURCES) $(UNIT_COMMON_INCLUDES) \
+    $(wildcard $(RTL_INCDIR)/*.vh)
 	@mkdir -p $(FRAME_BUILD)/$(1)
-	@$(IVERILOG) -I$(RTL_INCDIR) -s $(2) $(4) -o $$@ $(3)
+	@$(IVERILOG) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) -s $(2) $(4) -o $$@ $(3) $(UNIT_COMMON_SOURCES)
 endef
 
 FRAME_RTL = $(ROOT)/rtl/usher_$(1).v
@@ -92,7 +94,7 @@ $(RESULTS)/unit_fletcher_icarus.status: $(FRAME_BUILD)/fletcher/tb_fletcher.vvp 
 # ---------------------------------------------------------------- frame buffer with frame out
 FRAME_OUT_RTL := $(call FRAME_RTL,frame_buffer) $(call FRAME_RTL,frame_out) $(call FRAME_RTL,ram_1p) \
     $(call FRAME_RTL,clock_gate) $(call FRAME_RTL,fifo) $(call FRAME_RTL,out_reg)
-FRAME_OUT_TB := $(FRAME_UNIT)/frame_out/tb_frame_out.sv
+FRAME_OUT_TB := $(FRAME_UNIT)/frame_out/tb_frame_out.sv $(UNIT_FRAME_SIDE)
 FRAME_OUT_SEED := $(call frame_seed,frame-buffer)
 FRAME_OUT_SMALL_SEED := $(call frame_seed,frame-buffer-small)
 
@@ -130,16 +132,17 @@ FRAME_PLANTED := fb_read_grant fb_page_state fb_desc_count fb_take_full fb_relea
     fo_read_slow fo_start_busy fifo_ready_full fifo_entry_select
 
 define frame_planted_rule
-$(FRAME_PLANTED_DIR)/$(1)/run.rc: $(FRAME_PLANTED_GEN) $(FRAME_OUT_TB) $(FRAME_OUT_RTL) $(FRAME_CHECKERS)
+$(FRAME_PLANTED_DIR)/$(1)/run.rc: $(FRAME_PLANTED_GEN) $(FRAME_OUT_TB) $(FRAME_OUT_RTL) $(FRAME_CHECKERS) \
+    $(UNIT_COMMON_SOURCES) $(UNIT_COMMON_INCLUDES)
 	@rm -rf $(FRAME_PLANTED_DIR)/$(1) && mkdir -p $(FRAME_PLANTED_DIR)/$(1)
 	@$(PYTHON) $(FRAME_PLANTED_GEN) apply $(ROOT)/rtl $(FRAME_PLANTED_DIR) $(1)
-	@sources="$(FRAME_OUT_TB) $(FRAME_CHECKERS)"; \
+	@sources="$(FRAME_OUT_TB) $(UNIT_COMMON_SOURCES) $(FRAME_CHECKERS)"; \
 	for file in $(FRAME_OUT_RTL); do \
 	    if [ -f $(FRAME_PLANTED_DIR)/$(1)/$$$$(basename $$$$file) ]; then \
 	        sources="$$$$sources $(FRAME_PLANTED_DIR)/$(1)/$$$$(basename $$$$file)"; \
 	    else sources="$$$$sources $$$$file"; fi; \
 	done; \
-	if $(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) --top-module tb_frame_out -GCHANNELS=8 -GMAXLEN=256 \
+	if $(VERILATOR) $(VERILATOR_TB_FLAGS) -I$(RTL_INCDIR) -I$(UNIT_COMMON_DIR) --top-module tb_frame_out -GCHANNELS=8 -GMAXLEN=256 \
 	    -Mdir $(FRAME_PLANTED_DIR)/$(1)/obj -o Vtb_frame_out $$$$sources > $(FRAME_PLANTED_DIR)/$(1)/build.log 2>&1; then \
 	    $(FRAME_PLANTED_DIR)/$(1)/obj/Vtb_frame_out +seed=$(FRAME_OUT_SEED) $(FRAME_RANDOM_INIT) \
 	        > $(FRAME_PLANTED_DIR)/$(1)/run.log 2>&1; echo $$$$? > $$@; \
@@ -158,7 +161,7 @@ frame-planted: $(RESULTS)/unit_frame_checkers.status
 # The worst-case word pattern of the specification at CHANNELS 16, MAXLEN 256 (7.3 million
 # cycles) runs in Verilator only; Icarus runs the small variant with 3 random frames per
 # channel instead of 12, for time (about 12,000 cycles a second).
-FRAME_QUEUE_TB := $(FRAME_UNIT)/frame_queue/tb_frame_queue.sv
+FRAME_QUEUE_TB := $(FRAME_UNIT)/frame_queue/tb_frame_queue.sv $(UNIT_FRAME_SIDE)
 FRAME_QUEUE_RTL := $(FRAME_OUT_RTL) $(filter-out $(FRAME_OUT_RTL),$(call FRAME_RTL,fifo))
 FRAME_QUEUE_SEED := $(call frame_seed,frame-queue)
 

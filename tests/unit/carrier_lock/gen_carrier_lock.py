@@ -7,21 +7,11 @@ import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model, write_vectors  # noqa: E402
 
 RANDOM_VECTORS = 6000
 PLACED_PER_TARGET = 6
-
-
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "dp_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_carrier_lock: no seed named %s" % name)
 
 
 def average_of(start, metric):
@@ -109,11 +99,7 @@ def main():
         add("random", rng.randint(-norm_max, norm_max), rng.randint(-norm_max, norm_max),
             rng.randint(-average_limit, average_limit), rng.getrandbits(1))
 
-    missed = [name for name, hit in goals.items() if not hit]
-    if missed:
-        sys.exit("%s: directed vectors miss their goals: %s" % (os.path.basename(__file__), ", ".join(missed)))
-    with open(sys.argv[1], "w") as handle:
-        handle.write("\n".join(lines) + "\nEND %d\n" % len(lines))
+    write_vectors(lines, goals)
 
 
 if __name__ == "__main__":

@@ -6,6 +6,7 @@
 
 module tb_usher_clock_gate;
 
+  localparam BENCH_NAME = "tb_usher_clock_gate";
   localparam HALF_PERIOD = 5;
   localparam SYNC_CYCLES = 4000;
   localparam ASYNC_CYCLES = 4000;
@@ -55,13 +56,12 @@ module tb_usher_clock_gate;
   reg [COUNT_W-1:0] gated_counter_reg;
   reg [COUNT_W-1:0] clk_capture_reg;
 
-  task automatic report_error(input [8*64-1:0] what);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("FAIL tb_usher_clock_gate: %0s at %0t (cycle %0d)", what, $realtime, cycle_count);
-      end
-    end
+  `include "tb_report.svh"
+
+  task automatic report_error(input string what);
+    report_failure($sformatf(
+                   "FAIL tb_usher_clock_gate: %0s at %0t (cycle %0d)", what, $realtime, cycle_count
+                   ));
   endtask
 
   // Clock generator; records the gate value that the latch must hold for this high phase.
@@ -256,14 +256,8 @@ module tb_usher_clock_gate;
     if (expected_edge_count < 1000 || expected_edge_count > cycle_count - 1000) begin
       report_error("random enable did not exercise both gate states");
     end
-    if (error_count == 0) begin
-      $display("PASS tb_usher_clock_gate (%0d cycles, %0d gated edges, seed %0d)", cycle_count,
-               gated_edge_count, SEED);
-      $finish;
-    end else begin
-      $display("FAIL tb_usher_clock_gate: %0d errors", error_count);
-      $fatal(1);
-    end
+    finish_test($sformatf(
+                "(%0d cycles, %0d gated edges, seed %0d)", cycle_count, gated_edge_count, SEED));
   end
 
 endmodule

@@ -8,9 +8,8 @@ import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model, parameters, write_vectors  # noqa: E402
 
 RANDOM_VECTORS = 6000
 NO_STROBE_VECTORS = 1000
@@ -18,18 +17,8 @@ FLL_VECTORS = 2000
 SHIFT_MAX = (1 << model.LOOP_SHIFT_W) - 1
 
 
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "dp_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_costas_loop: no seed named %s" % name)
-
-
 def main():
-    params = dict(PHASE_W=24)
-    params.update({key: int(value) for key, value in (arg.split("=") for arg in sys.argv[2:])})
+    params = parameters(PHASE_W=24)
     phase_w = params["PHASE_W"]
     rng = random.Random(load_seed("costas-loop"))
     clamp_rng = random.Random(load_seed("costas-clamp"))
@@ -176,11 +165,7 @@ def main():
     for _ in range(RANDOM_VECTORS):
         add("random")
 
-    missed = [name for name, hit in goals.items() if not hit]
-    if missed:
-        sys.exit("%s: directed vectors miss their goals: %s" % (os.path.basename(__file__), ", ".join(missed)))
-    with open(sys.argv[1], "w") as handle:
-        handle.write("\n".join(lines) + "\nEND %d\n" % len(lines))
+    write_vectors(lines, goals)
 
 
 if __name__ == "__main__":

@@ -4,13 +4,18 @@
 `timescale 1ns / 1ps
 module tb_ctx_rf;
 
+  localparam BENCH_NAME = "tb_ctx_rf";
   localparam integer HALF_PERIOD = 50;
   localparam integer WRITE_CYCLES = 3000;
   localparam integer HOLD_CYCLES = 500;
   localparam integer WATCHDOG_CYCLES = 10000;
+  localparam integer MAX_REPORTS = 20;
   localparam integer LANES = 6;
+  // Shape of each lane, 8 bits a lane, lane 0 in the lowest byte
+  localparam [8*LANES-1:0] LANE_ENTRIES = {8'd16, 8'd16, 8'd8, 8'd8, 8'd1, 8'd1};
+  localparam [8*LANES-1:0] LANE_WIDTHS = {8'd28, 8'd85, 8'd5, 8'd87, 8'd33, 8'd1};
 
-  reg clk;
+  wire clk;
   reg run;
   reg writes_on;
   reg [31:0] seed;
@@ -18,110 +23,45 @@ module tb_ctx_rf;
   wire [32*LANES-1:0] lane_errors_all;
   wire [32*LANES-1:0] lane_writes_all;
   wire [32*LANES-1:0] lane_reads_all;
-  integer total_errors;
+  integer error_count;
   integer lane;
   integer writes_before_hold;
 
-  initial begin
-    clk = 1'b0;
-    forever #(HALF_PERIOD) clk = ~clk;
-  end
+  tb_clock #(
+      .HALF_PERIOD    (HALF_PERIOD),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk(clk)
+  );
 
-  always @(posedge clk) begin
-    cycle_count = cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_ctx_rf: cycle watchdog at %0d cycles", cycle_count);
-      $fatal(1);
+  `include "tb_report.svh"
+
+  always @(posedge clk) cycle_count = cycle_count + 1;
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_lane
+      tb_ctx_rf_lane #(
+          .ENTRIES(LANE_ENTRIES[8*lane_index+:8]),
+          .WIDTH  (LANE_WIDTHS[8*lane_index+:8]),
+          .LANE   (lane_index)
+      ) u_lane (
+          .clk          (clk),
+          .run          (run),
+          .seed         (seed),
+          .writes_on    (writes_on),
+          .error_count  (lane_errors_all[32*lane_index+:32]),
+          .write_count  (lane_writes_all[32*lane_index+:32]),
+          .checked_reads(lane_reads_all[32*lane_index+:32])
+      );
     end
-  end
-
-  tb_ctx_rf_lane #(
-      .ENTRIES(1),
-      .WIDTH(1),
-      .LANE(0)
-  ) u_lane0 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[0*32+:32]),
-      .write_count(lane_writes_all[0*32+:32]),
-      .checked_reads(lane_reads_all[0*32+:32])
-  );
-  tb_ctx_rf_lane #(
-      .ENTRIES(1),
-      .WIDTH(33),
-      .LANE(1)
-  ) u_lane1 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[1*32+:32]),
-      .write_count(lane_writes_all[1*32+:32]),
-      .checked_reads(lane_reads_all[1*32+:32])
-  );
-  tb_ctx_rf_lane #(
-      .ENTRIES(8),
-      .WIDTH(87),
-      .LANE(2)
-  ) u_lane2 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[2*32+:32]),
-      .write_count(lane_writes_all[2*32+:32]),
-      .checked_reads(lane_reads_all[2*32+:32])
-  );
-  tb_ctx_rf_lane #(
-      .ENTRIES(8),
-      .WIDTH(5),
-      .LANE(3)
-  ) u_lane3 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[3*32+:32]),
-      .write_count(lane_writes_all[3*32+:32]),
-      .checked_reads(lane_reads_all[3*32+:32])
-  );
-  tb_ctx_rf_lane #(
-      .ENTRIES(16),
-      .WIDTH(85),
-      .LANE(4)
-  ) u_lane4 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[4*32+:32]),
-      .write_count(lane_writes_all[4*32+:32]),
-      .checked_reads(lane_reads_all[4*32+:32])
-  );
-  tb_ctx_rf_lane #(
-      .ENTRIES(16),
-      .WIDTH(28),
-      .LANE(5)
-  ) u_lane5 (
-      .clk(clk),
-      .run(run),
-      .seed(seed),
-      .writes_on(writes_on),
-      .error_count(lane_errors_all[5*32+:32]),
-      .write_count(lane_writes_all[5*32+:32]),
-      .checked_reads(lane_reads_all[5*32+:32])
-  );
+  endgenerate
 
   initial begin
     cycle_count = 0;
     run = 1'b0;
     writes_on = 1'b0;
-    if (!$value$plusargs("seed=%d", seed)) begin
-      $display("FAIL tb_ctx_rf: no +seed given");
-      $fatal(1);
-    end
+    read_seed(seed);
     repeat (3) @(negedge clk);
     // Random writes, then a stretch without writes in which every entry must hold
     run = 1'b1;
@@ -136,19 +76,19 @@ module tb_ctx_rf;
     repeat (HOLD_CYCLES) @(posedge clk);
     @(negedge clk);
     #20;
-    total_errors = 0;
+    error_count = 0;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      total_errors = total_errors + lane_errors_all[lane*32+:32];
+      error_count = error_count + lane_errors_all[lane*32+:32];
       if (lane_writes_all[lane*32+:32] == 0 || lane_reads_all[lane*32+:32] == 0) begin
         $display("ERROR tb_ctx_rf lane %0d: no writes or no checked reads", lane);
-        total_errors = total_errors + 1;
+        error_count = error_count + 1;
       end
     end
     for (lane = 0; lane < LANES; lane = lane + 1)
     writes_before_hold = writes_before_hold - lane_writes_all[lane*32+:32];
     if (writes_before_hold != 0) begin
       $display("ERROR tb_ctx_rf: writes counted while write_enable was low");
-      total_errors = total_errors + 1;
+      error_count = error_count + 1;
     end
     $display(
         "FIGURE ctx_rf_coverage lanes=%0d writes=%0d,%0d,%0d,%0d,%0d,%0d checked_reads=%0d,%0d,%0d,%0d,%0d,%0d",
@@ -156,13 +96,7 @@ module tb_ctx_rf;
         lane_writes_all[3*32+:32], lane_writes_all[4*32+:32], lane_writes_all[5*32+:32],
         lane_reads_all[0*32+:32], lane_reads_all[1*32+:32], lane_reads_all[2*32+:32],
         lane_reads_all[3*32+:32], lane_reads_all[4*32+:32], lane_reads_all[5*32+:32]);
-    if (total_errors == 0) begin
-      $display("PASS tb_ctx_rf seed=%0d", seed);
-      $finish;
-    end else begin
-      $display("FAIL tb_ctx_rf seed=%0d: %0d errors", seed, total_errors);
-      $fatal(1);
-    end
+    finish_test($sformatf("seed=%0d", seed));
   end
 
 endmodule

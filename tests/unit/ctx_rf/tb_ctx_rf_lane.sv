@@ -16,6 +16,7 @@ module tb_ctx_rf_lane #(
     output reg  [31:0] checked_reads
 );
 
+  localparam BENCH_NAME = "tb_ctx_rf";
   localparam integer ADDRESS_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
   localparam integer MAX_REPORTS = 10;
 
@@ -41,31 +42,20 @@ module tb_ctx_rf_lane #(
   reg [ENTRIES-1:0] model_known;
   integer expected_pulses[0:ENTRIES-1];
   integer observed_pulses[0:ENTRIES-1];
-  reg [31:0] rng_state;
   integer entry;
   integer chunk;
 
-  task automatic report_error(input [8*80-1:0] what, input integer where);
+  `include "tb_report.svh"
+  `include "tb_random.svh"
+
+  task automatic report_error(input string what, input integer where);
+    string lane_text;
     begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("ERROR tb_ctx_rf lane %0d (ENTRIES=%0d WIDTH=%0d) at %0t entry %0d: %0s", LANE,
-                 ENTRIES, WIDTH, $time, where, what);
-      end
+      lane_text = $sformatf("lane %0d (ENTRIES=%0d WIDTH=%0d)", LANE, ENTRIES, WIDTH);
+      report_failure($sformatf(
+                     "ERROR tb_ctx_rf %0s at %0t entry %0d: %0s", lane_text, $time, where, what));
     end
   endtask
-
-  function automatic [31:0] rand32(input integer unused);
-    reg [31:0] value;
-    begin
-      value = rng_state;
-      value = value ^ (value << 13);
-      value = value ^ (value >> 17);
-      value = value ^ (value << 5);
-      rng_state = value;
-      rand32 = value;
-    end
-  endfunction
 
   initial begin
     error_count = 0;
@@ -82,8 +72,7 @@ module tb_ctx_rf_lane #(
     end
     rng_state = 32'h1;
     wait (run);
-    rng_state = seed ^ (32'h9e3779b9 * (LANE + 1));
-    if (rng_state == 0) rng_state = 32'h1;
+    seed_random(seed ^ (32'h9e3779b9 * (LANE + 1)));
   end
 
   // Gated clock of each entry

@@ -6,18 +6,8 @@ import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
-
-
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "dp_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_dco: no seed named %s" % name)
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model, parameters, write_vectors  # noqa: E402
 
 
 def round_away(value):
@@ -28,8 +18,7 @@ def round_away(value):
 
 
 def main():
-    params = dict(DCO_TABLE_W=10, PHASE_W=24, CARRIER_INC=3355443)
-    params.update({key: int(value) for key, value in (arg.split("=") for arg in sys.argv[2:])})
+    params = parameters(DCO_TABLE_W=10, PHASE_W=24, CARRIER_INC=3355443)
     table_w, phase_w, carrier_inc = params["DCO_TABLE_W"], params["PHASE_W"], params["CARRIER_INC"]
     rng = random.Random(load_seed("dco-advance"))
     quarter, full = 1 << (table_w - 2), 1 << table_w
@@ -63,8 +52,7 @@ def main():
         freq = rng.randint(-limit, limit) if count % 3 else rng.randint(freq_min, freq_max)
         lines.append("A %d %d %d" % (phase, freq, model.dco_advance(phase, freq, phase_w, carrier_inc)))
 
-    with open(sys.argv[1], "w") as handle:
-        handle.write("\n".join(lines) + "\nEND %d\n" % len(lines))
+    write_vectors(lines)
 
 
 if __name__ == "__main__":

@@ -9,20 +9,23 @@ module tb_dco;
   parameter DCO_TABLE_W = 10;
   parameter CARRIER_INC = 3355443;
 
+  localparam BENCH_NAME = "unit_dco";
   localparam FREQ_W = PHASE_W - 4;
   localparam DCO_W = 12;
   localparam FULL = 1 << DCO_TABLE_W;
   localparam QUARTER = FULL / 4;
   localparam WATCHDOG_CYCLES = 1000000;
-  localparam MAX_REPORTS = 20;
+  localparam FIELDS = 3;
 
-  reg clk;
+  wire clk;
   reg [PHASE_W-1:0] carrier_phase;
   reg signed [FREQ_W-1:0] carrier_freq;
   reg [DCO_TABLE_W-1:0] table_phase;
   wire [PHASE_W-1:0] carrier_phase_advanced;
   wire signed [DCO_W-1:0] dco_sin;
   wire signed [DCO_W-1:0] dco_cos;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_dco #(
       .PHASE_W    (PHASE_W),
@@ -37,140 +40,73 @@ module tb_dco;
       .dco_cos               (dco_cos)
   );
 
-  integer error_count;
-  integer line_number;
-  string vector_text;
-
   // DUT outputs at every table phase, for the symmetry checks after the sweep
   integer sin_seen[0:FULL-1];
   integer cos_seen[0:FULL-1];
   reg phase_seen[0:FULL-1];
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin : watchdog
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL unit_dco: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
-
-  task automatic report(input string what);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) $display("FAIL unit_dco: %0s", what);
-    end
-  endtask
-
-  task automatic check(input string field, input signed [63:0] got, input signed [63:0] expected);
-    begin
-      if (got !== expected)
-        report($sformatf(
-               "line %0d %0s = %0d, expected %0d; inputs %0s",
-               line_number,
-               field,
-               got,
-               expected,
-               vector_text
-               ));
-    end
-  endtask
+  `include "tb_replay.svh"
 
   task automatic check_symmetry;
     integer address;
     begin
       for (address = 0; address < FULL; address = address + 1) begin
-        if (!phase_seen[address]) report($sformatf("table phase %0d never applied", address));
+        if (!phase_seen[address])
+          report_failure($sformatf("FAIL unit_dco: table phase %0d never applied", address));
         // sin(x + pi) = -sin(x); cos(x) = sin(x + pi/2); sin(pi - x) = sin(x); cos(-x) = cos(x)
         else if (sin_seen[(address+FULL/2)%FULL] != -sin_seen[address] ||
                  cos_seen[address] != sin_seen[(address+QUARTER)%FULL] ||
                  sin_seen[(FULL/2-1-address+FULL)%FULL] != sin_seen[address] ||
                  cos_seen[FULL-1-address] != cos_seen[address])
-          report($sformatf(
-                 "quadrant symmetry broken at table phase %0d (sin %0d, cos %0d)",
-                 address,
-                 sin_seen[address],
-                 cos_seen[address]
-                 ));
+          report_failure($sformatf(
+                         "FAIL unit_dco: quadrant symmetry broken at table phase %0d (sin %0d, cos %0d)",
+                         address,
+                         sin_seen[address],
+                         cos_seen[address]
+                         ));
+      end
+    end
+  endtask
+
+  // E: a table entry, T: sin and cos at a table phase, A: a phase advance
+  task automatic apply_vector;
+    begin
+      if (vector_tag == "E") begin
+        // Table entry i is sin at quadrant 0 address i and cos at address Q-1-i
+        read_fields(2);
+        vector_text = $sformatf("table entry %0d", field[0]);
+        table_phase = field[0][DCO_TABLE_W-1:0];
+        #1 check("dco_sin", dco_sin, field[1]);
+        table_phase = QUARTER - 1 - field[0];
+        #1 check("dco_cos", dco_cos, field[1]);
+      end else if (vector_tag == "T") begin
+        read_fields(3);
+        vector_text = $sformatf("table_phase=%0d", field[0]);
+        table_phase = field[0][DCO_TABLE_W-1:0];
+        #1 check("dco_sin", dco_sin, field[1]);
+        check("dco_cos", dco_cos, field[2]);
+        sin_seen[field[0]]   = dco_sin;
+        cos_seen[field[0]]   = dco_cos;
+        phase_seen[field[0]] = 1'b1;
+      end else if (vector_tag == "A") begin
+        read_fields(3);
+        vector_text   = $sformatf("carrier_phase=%0d carrier_freq=%0d", field[0], field[1]);
+        carrier_phase = field[0][PHASE_W-1:0];
+        carrier_freq  = field[1][FREQ_W-1:0];
+        #1 check("carrier_phase_advanced", {1'b0, carrier_phase_advanced}, field[2]);
+      end else begin
+        fatal_failure($sformatf("unknown tag '%0s' in vector %0d", vector_tag, vector_count + 1));
       end
     end
   endtask
 
   initial begin : replay
-    string  path;
-    string  tag;
-    integer file;
-    integer fields;
-    integer index, value, expected_sin, expected_cos, phase, freq, expected_phase, declared;
     integer address;
-    error_count = 0;
-    line_number = 0;
-    declared = -1;
     for (address = 0; address < FULL; address = address + 1) phase_seen[address] = 1'b0;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $display("FAIL unit_dco: no +vectors=FILE given");
-      $fatal(1);
-    end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      $display("FAIL unit_dco: cannot open %0s", path);
-      $fatal(1);
-    end
-    while (declared < 0 && $fscanf(
-        file, "%s", tag
-    ) == 1) begin
-      line_number = line_number + 1;
-      @(posedge clk);
-      if (tag == "E") begin
-        // Table entry i is sin at quadrant 0 address i and cos at address Q-1-i
-        fields = $fscanf(file, "%d %d", index, value);
-        if (fields != 2) break;
-        vector_text = $sformatf("table entry %0d", index);
-        table_phase = index[DCO_TABLE_W-1:0];
-        #1 check("dco_sin", dco_sin, value);
-        table_phase = QUARTER - 1 - index;
-        #1 check("dco_cos", dco_cos, value);
-      end else if (tag == "T") begin
-        fields = $fscanf(file, "%d %d %d", index, expected_sin, expected_cos);
-        if (fields != 3) break;
-        vector_text = $sformatf("table_phase=%0d", index);
-        table_phase = index[DCO_TABLE_W-1:0];
-        #1 check("dco_sin", dco_sin, expected_sin);
-        check("dco_cos", dco_cos, expected_cos);
-        sin_seen[index]   = dco_sin;
-        cos_seen[index]   = dco_cos;
-        phase_seen[index] = 1'b1;
-      end else if (tag == "A") begin
-        fields = $fscanf(file, "%d %d %d", phase, freq, expected_phase);
-        if (fields != 3) break;
-        vector_text   = $sformatf("carrier_phase=%0d carrier_freq=%0d", phase, freq);
-        carrier_phase = phase[PHASE_W-1:0];
-        carrier_freq  = freq[FREQ_W-1:0];
-        #1 check("carrier_phase_advanced", {1'b0, carrier_phase_advanced}, expected_phase);
-      end else if (tag == "END") begin
-        fields = $fscanf(file, "%d", declared);
-        if (fields != 1) break;
-        line_number = line_number - 1;
-      end else begin
-        break;
-      end
-    end
-    $fclose(file);
-    if (declared < 0 || declared != line_number) begin
-      $display("FAIL unit_dco: vector file unreadable at line %0d (tag '%0s', END count %0d)",
-               line_number + 1, tag, declared);
-      $fatal(1);
-    end
+    // Vectors of three kinds, each reading its own fields (apply_vector)
+    replay_vectors("", 0);
     check_symmetry();
-    if (error_count == 0) begin
-      $display("PASS unit_dco (DCO_TABLE_W=%0d, %0d vectors)", DCO_TABLE_W, line_number);
-      $finish;
-    end else begin
-      $display("FAIL unit_dco: %0d mismatches (DCO_TABLE_W=%0d)", error_count, DCO_TABLE_W);
-      $fatal(1);
-    end
+    finish_replay($sformatf("DCO_TABLE_W=%0d", DCO_TABLE_W));
   end
 
 endmodule

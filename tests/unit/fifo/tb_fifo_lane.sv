@@ -17,6 +17,7 @@ module tb_fifo_lane #(
     output reg  [31:0] both_levels
 );
 
+  localparam BENCH_NAME = "tb_fifo";
   localparam integer LEVEL_W = $clog2(DEPTH + 1);
   localparam integer RANDOM_CYCLES = 4000;
   localparam integer MAX_REPORTS = 10;
@@ -50,29 +51,21 @@ module tb_fifo_lane #(
   integer model_head;
   integer model_count;
   reg model_known;  // cleared until the first reset edge: nothing is checked before it
-  reg [31:0] rng_state;
   reg [DEPTH:0] both_seen;  // levels at which a push and a pop met in one cycle
   integer reset_count;
   integer step_count;
 
-  task automatic report(input [8*64-1:0] what, input integer observed, input integer expected);
+  `include "tb_report.svh"
+  `include "tb_random.svh"
+
+  task automatic report(input string what, input integer observed, input integer expected);
+    string where;
     begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("FAIL tb_fifo lane %0d (WIDTH=%0d DEPTH=%0d) step %0d: %0s = %0d, model %0d",
-                 LANE, WIDTH, DEPTH, step_count, what, observed, expected);
-      end
+      where = $sformatf("lane %0d (WIDTH=%0d DEPTH=%0d) step %0d", LANE, WIDTH, DEPTH, step_count);
+      report_failure($sformatf(
+                     "FAIL tb_fifo %0s: %0s = %0d, model %0d", where, what, observed, expected));
     end
   endtask
-
-  function automatic [31:0] rand32(input integer unused);
-    begin
-      rng_state = rng_state ^ (rng_state << 13);
-      rng_state = rng_state ^ (rng_state >> 17);
-      rng_state = rng_state ^ (rng_state << 5);
-      rand32 = rng_state;
-    end
-  endfunction
 
   function automatic [WIDTH-1:0] random_data(input integer unused);
     integer chunk;
@@ -203,8 +196,7 @@ module tb_fifo_lane #(
     s_data = {WIDTH{1'b0}};
     m_ready = 1'b0;
     wait (start);
-    rng_state = seed ^ (32'h9E3779B9 * (LANE + 1));
-    if (rng_state == 0) rng_state = 1;
+    seed_random(seed ^ (32'h9E3779B9 * (LANE + 1)));
     @(negedge clk);
     reset_cycles(2);
 

@@ -1,25 +1,16 @@
 # Vectors for tb_fletcher: the published Fletcher-32 check values of the fixture file,
-# modulo edges, single bit flips and random frames. Expected sums come from closed-form
-# sums in this file (independent of the receiver model, which is cross-checked here).
+# modulo edges, single bit flips, complemented and random frames, each ended by a frame
+# close. Expected sums come from closed-form sums in this file (independent of the
+# receiver model, which is cross-checked here).
 # Usage: gen_fletcher.py FIXTURE OUT
 import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model  # noqa: E402
 
 MOD = 65535
-
-
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "frame_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_fletcher: no seed named %s" % name)
 
 
 def prefix_sums(data):
@@ -54,57 +45,71 @@ class Writer:
         self.words = 0
         self.sum_ok_checks = 0
 
-    def step(self, valid, first, is_data, is_sum2, is_sum1, data, exp_sum1, exp_sum2, exp_match, exp_ok):
+    def step(self, valid, first, is_data, is_sum2, is_sum1, close, confirmed, data, exp_sum1, exp_sum2,
+             exp_match, exp_ok):
         self.words += 1
         if exp_ok >= 0:
             self.sum_ok_checks += 1
-        self.lines.append("W %d %d %d %d %d %04x %04x %04x %d %d" % (
-            valid, first, is_data, is_sum2, is_sum1, data, exp_sum1, exp_sum2, exp_match, exp_ok))
+        self.lines.append("W %d %d %d %d %d %d %d %04x %04x %04x %d %d" % (
+            valid, first, is_data, is_sum2, is_sum1, close, confirmed, data, exp_sum1, exp_sum2, exp_match,
+            exp_ok))
 
-    def frame(self, tag, data, received_sum2, received_sum1, rng, idle_rate=0.1):
+    def frame(self, tag, data, received_sum2, received_sum1, rng, idle_rate=0.1, confirmed=1):
         """Data words, then the received sum2 and sum1 words, with idle steps (word_valid low,
-        random flags and data) between them."""
+        random flags and data) between them, then the frame close (section 6: word_valid low,
+        frame_close high, frame_confirmed as given). Returns the expected check_match of the
+        checksum words; sum_ok at the close is check_match and frame_confirmed."""
         self.frames += 1
         self.lines.append("T %s" % tag)
         sums = prefix_sums(data)
         expected_sum1, expected_sum2 = sums[-1]
         reference = model.fletcher
-        state = dict(sum1=rng.getrandbits(16), sum2=rng.getrandbits(16), sum2_match=rng.getrandbits(1))
-        self.lines.append("L %04x %04x %d" % (state["sum1"], state["sum2"], state["sum2_match"]))
-        match_expected = int(received_sum2 % MOD == expected_sum2)
-        ok_expected = int(match_expected and received_sum1 % MOD == expected_sum1)
-        events = [(1, int(k == 0), 1, 0, 0, word) for k, word in enumerate(data)]
-        events += [(1, 0, 0, 1, 0, received_sum2), (1, 0, 0, 0, 1, received_sum1)]
-        for index, (valid, first, is_data, is_sum2, is_sum1, word) in enumerate(events):
+        state = dict(sum1=rng.getrandbits(16), sum2=rng.getrandbits(16), check_match=rng.getrandbits(1))
+        self.lines.append("L %04x %04x %d" % (state["sum1"], state["sum2"], state["check_match"]))
+        match_sum2 = int(received_sum2 % MOD == expected_sum2)
+        match_expected = int(match_sum2 and received_sum1 % MOD == expected_sum1)
+        events = [(1, int(k == 0), 1, 0, 0, 0, word) for k, word in enumerate(data)]
+        events += [(1, 0, 0, 1, 0, 0, received_sum2), (1, 0, 0, 0, 1, 0, received_sum1)]
+        events += [(0, rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(1), rng.getrandbits(1), 1,
+                    rng.getrandbits(16))]
+        for index, (valid, first, is_data, is_sum2, is_sum1, close, word) in enumerate(events):
             while rng.random() < idle_rate:
                 flags = [rng.getrandbits(1) for _ in range(4)]
                 idle_word = rng.getrandbits(16)
-                self.step(0, *flags, idle_word, state["sum1"], state["sum2"], state["sum2_match"], -1)
-                out = reference(0, *flags, idle_word, state["sum1"], state["sum2"], state["sum2_match"])
-                if (out["sum1_next"], out["sum2_next"], out["sum2_match_next"]) != (
-                        state["sum1"], state["sum2"], state["sum2_match"]):
+                idle_confirmed = rng.getrandbits(1)
+                self.step(0, *flags, 0, idle_confirmed, idle_word, state["sum1"], state["sum2"],
+                          state["check_match"], -1)
+                out = reference(0, *flags, idle_word, state["sum1"], state["sum2"], state["check_match"], 0,
+                                idle_confirmed)
+                if (out["sum1_next"], out["sum2_next"], out["check_match_next"]) != (
+                        state["sum1"], state["sum2"], state["check_match"]) or out["sum_ok"]:
                     sys.exit("gen_fletcher: the receiver model changes its sums without a word")
-            if is_data:
+            if valid and is_data:
                 new_sum1, new_sum2 = sums[index]
-                new_match = state["sum2_match"]
+                new_match = state["check_match"]
             else:
                 new_sum1, new_sum2 = state["sum1"], state["sum2"]
-                new_match = match_expected if is_sum2 else state["sum2_match"]
-            exp_ok = ok_expected if is_sum1 else -1
+                new_match = {(1, 0): match_sum2, (0, 1): match_expected}.get(
+                    (is_sum2, is_sum1), state["check_match"]) if valid else state["check_match"]
+            step_confirmed = confirmed if close else rng.getrandbits(1)
+            exp_ok = int(bool(state["check_match"]) and bool(step_confirmed)) if close else -1
             out = reference(valid, first, is_data, is_sum2, is_sum1, word, state["sum1"], state["sum2"],
-                            state["sum2_match"])
-            if (out["sum1_next"], out["sum2_next"], out["sum2_match_next"]) != (new_sum1, new_sum2, new_match) \
-                    or (is_sum1 and out["sum_ok"] != ok_expected):
+                            state["check_match"], close, step_confirmed)
+            if (out["sum1_next"], out["sum2_next"], out["check_match_next"]) != (new_sum1, new_sum2, new_match) \
+                    or (close and out["sum_ok"] != exp_ok):
                 sys.exit("gen_fletcher: the receiver model differs from the closed-form sums (%s)" % tag)
-            self.step(valid, first, is_data, is_sum2, is_sum1, word, new_sum1, new_sum2, new_match, exp_ok)
-            state = dict(sum1=new_sum1, sum2=new_sum2, sum2_match=new_match)
-        return ok_expected
+            if close and state["check_match"] != match_expected:
+                sys.exit("gen_fletcher: check_match at the close is not that of the checksum words (%s)" % tag)
+            self.step(valid, first, is_data, is_sum2, is_sum1, close, step_confirmed, word, new_sum1, new_sum2,
+                      new_match, exp_ok)
+            state = dict(sum1=new_sum1, sum2=new_sum2, check_match=new_match)
+        return match_expected
 
 
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: gen_fletcher.py FIXTURE OUT")
-    rng = random.Random(load_seed("fletcher"))
+    rng = random.Random(load_seed("fletcher", "frame_seeds.txt"))
     writer = Writer()
 
     # Published check values
@@ -181,7 +186,19 @@ def main():
                         rng, idle_rate=0.0) != 0:
             sys.exit("gen_fletcher: a single bit flip gave a good long frame")
 
-    # Random frames, good and bad, lengths 1 .. 1024 (biased to short and to the default MAXLEN)
+    # Complemented frames (a cycle slip before the frame): Fletcher-32 modulo 65535 matches
+    # them, so only an unconfirmed close marks them bad (section 6, frame close).
+    for index in range(20):
+        data = [rng.getrandbits(16) for _ in range(rng.choice([1, 2, 5, 64, 256]))]
+        sum2, sum1 = check_words(data)
+        inverted = [word ^ 0xFFFF for word in data]
+        for confirmed in (0, 1):
+            if writer.frame("inverted_%d_confirmed_%d" % (index, confirmed), inverted, sum2 ^ 0xFFFF, sum1 ^ 0xFFFF,
+                            rng, confirmed=confirmed) != 1:
+                sys.exit("gen_fletcher: a complemented frame did not match its complemented checksum")
+
+    # Random frames, good and bad, lengths 1 .. 1024 (biased to short and to the default MAXLEN),
+    # closes confirmed or not
     good = bad = 0
     for index in range(300):
         length = rng.choice([1, 2, 3, rng.randint(1, 16), rng.randint(1, 256), 256, 1024 if index % 50 == 0 else 7])
@@ -196,7 +213,8 @@ def main():
             received = (sum2, rng.getrandbits(16))
         else:
             received = (rng.getrandbits(16), rng.getrandbits(16))
-        if writer.frame("random_%d" % index, data, received[0], received[1], rng):
+        confirmed = int(rng.random() < 0.8)
+        if writer.frame("random_%d" % index, data, received[0], received[1], rng, confirmed=confirmed) and confirmed:
             good += 1
         else:
             bad += 1

@@ -9,14 +9,7 @@ module tb_frame_out;
   parameter CHANNELS = 8;
   parameter MAXLEN = 256;
 
-  localparam CHANNEL_W = 4;
-  localparam WORD_W = 16;
-  localparam WORD_IDX_W = (MAXLEN > 1) ? $clog2(MAXLEN) : 1;
-  localparam LEN_W = WORD_IDX_W + 1;
-  localparam PAGE_WORDS = 1 << WORD_IDX_W;
-  localparam RAM_DEPTH = CHANNELS * 2 * PAGE_WORDS;
-  localparam RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam PAGES = CHANNELS * 2;
+  localparam BENCH_NAME = "tb_frame_out";
 
   // Two samples of one channel are at least seven cycles apart (specification section 4),
   // so P9 never applies a channel's cfg, or writes a word, closer than that to its last.
@@ -30,142 +23,27 @@ module tb_frame_out;
   // of one channel, and WQ_DEPTH = max(2, CHANNELS) entries never overflow.
   localparam WORD_GAP_MIN = MAXLEN + CHANNELS + 4;
   localparam WORD_GAP = (WORD_GAP_MIN > CHANNEL_GAP) ? WORD_GAP_MIN : CHANNEL_GAP;
-  localparam WQ_DEPTH = (CHANNELS > 2) ? CHANNELS : 2;
-  localparam OVERRUN_WINDOW = 2;
   localparam FREE_LATENCY_MAX = 2;
   // The longest phases send a few frames of up to MAXLEN words at WORD_GAP per word.
   localparam WATCHDOG_CYCLES = 60 * (MAXLEN + 2) * (WORD_GAP + 4 * CHANNELS) + 3000000;
-  localparam MAX_REPORTS = 30;
-  localparam WORD_QUEUE = 65536;
   localparam DESC_QUEUE = 4096;
-  localparam OVERRUN_QUEUE = 256;
 
-  localparam PAGE_FREE = 0;
-  localparam PAGE_FILL = 1;
-  localparam PAGE_FULL = 2;
+  wire clk;
+  integer random_state;
 
-  reg clk;
-  reg rst;
-  reg word_valid;
-  reg [CHANNEL_W-1:0] word_channel;
-  reg [LEN_W-1:0] word_index;
-  reg [WORD_W-1:0] word_data;
-  reg word_is_data;
-  reg word_is_end;
-  reg word_sum_ok;
-  reg [LEN_W-1:0] frame_len;
-  reg release_valid;
-  reg [CHANNEL_W-1:0] release_channel;
-  wire overrun;
-  wire desc_valid;
-  wire desc_ready;
-  wire [CHANNEL_W-1:0] desc_channel;
-  wire desc_page;
-  wire [LEN_W-1:0] desc_length;
-  wire desc_sum_ok;
-  wire rd_valid;
-  wire write_queue_empty;
-  wire [RAM_ADDR_W-1:0] rd_address;
-  wire [WORD_W-1:0] rd_data;
-  wire free_valid;
-  wire [CHANNEL_W-1:0] free_channel;
-  wire free_page;
-  wire m_frm_valid;
-  reg m_frm_ready;
-  wire [CHANNEL_W-1:0] m_frm_channel;
-  wire [WORD_W-1:0] m_frm_data;
-  wire m_frm_first;
-  wire m_frm_last;
-  wire m_frm_sum_ok;
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
-  usher_frame_buffer #(
+  `include "tb_frame_side.svh"
+
+  // The units under test, connected by name to the signals of tb_frame_side.svh
+  tb_frame_side #(
       .CHANNELS(CHANNELS),
       .MAXLEN  (MAXLEN)
-  ) u_frame_buffer (
-      .clk              (clk),
-      .rst              (rst),
-      .word_valid       (word_valid),
-      .word_channel     (word_channel),
-      .word_index       (word_index),
-      .word_data        (word_data),
-      .word_is_data     (word_is_data),
-      .word_is_end      (word_is_end),
-      .word_sum_ok      (word_sum_ok),
-      .frame_len        (frame_len),
-      .release_valid    (release_valid),
-      .release_channel  (release_channel),
-      .overrun          (overrun),
-      .m_desc_valid     (desc_valid),
-      .m_desc_ready     (desc_ready),
-      .m_desc_channel   (desc_channel),
-      .m_desc_page      (desc_page),
-      .m_desc_length    (desc_length),
-      .m_desc_sum_ok    (desc_sum_ok),
-      .s_rd_valid       (rd_valid),
-      .s_rd_address     (rd_address),
-      .rd_data          (rd_data),
-      .write_queue_empty(write_queue_empty),
-      .free_valid       (free_valid),
-      .free_channel     (free_channel),
-      .free_page        (free_page)
-  );
-
-  usher_frame_out #(
-      .CHANNELS(CHANNELS),
-      .MAXLEN  (MAXLEN)
-  ) u_frame_out (
-      .clk              (clk),
-      .rst              (rst),
-      .s_desc_valid     (desc_valid),
-      .s_desc_ready     (desc_ready),
-      .s_desc_channel   (desc_channel),
-      .s_desc_page      (desc_page),
-      .s_desc_length    (desc_length),
-      .s_desc_sum_ok    (desc_sum_ok),
-      .m_rd_valid       (rd_valid),
-      .m_rd_address     (rd_address),
-      .rd_data          (rd_data),
-      .write_queue_empty(write_queue_empty),
-      .free_valid       (free_valid),
-      .free_channel     (free_channel),
-      .free_page        (free_page),
-      .m_frm_valid      (m_frm_valid),
-      .m_frm_ready      (m_frm_ready),
-      .m_frm_channel    (m_frm_channel),
-      .m_frm_data       (m_frm_data),
-      .m_frm_first      (m_frm_first),
-      .m_frm_last       (m_frm_last),
-      .m_frm_sum_ok     (m_frm_sum_ok)
+  ) u_frame_side (
+      .*
   );
 
   // ---------------------------------------------------------------- bookkeeping
-  integer error_count;
-  integer cycle_count;
-  integer random_state;
-  reg [8*24-1:0] phase_name;
-
-  task automatic fail(input [8*72-1:0] what, input integer value_a, input integer value_b);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("FAIL tb_frame_out: %0s (%0d, %0d) in phase %0s, cycle %0d", what, value_a,
-                 value_b, phase_name, cycle_count);
-      end
-    end
-  endtask
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin : watchdog
-    cycle_count = 0;
-    wait (cycle_count >= WATCHDOG_CYCLES);
-    $display("FAIL tb_frame_out: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
-
   task automatic begin_phase(input [8*24-1:0] name);
     begin
       phase_name = name;
@@ -173,34 +51,22 @@ module tb_frame_out;
     end
   endtask
 
-  function automatic integer draw(input integer range);
+  // The random source of draw() and of the word data
+  function automatic [31:0] random_bits(input integer unused);
     begin
-      draw = $unsigned($random(random_state)) % range;
+      random_bits = $random(random_state);
     end
   endfunction
 
   // ---------------------------------------------------------------- reference model
-  integer ref_page_state[0:PAGES-1];
-  integer ref_accepted_cycle[0:PAGES-1];  // last word accepted on m_frm, page not yet freed
-  integer ref_fill_page[0:CHANNELS-1];
-  reg ref_drop[0:CHANNELS-1];
-  reg [WORD_W-1:0] ref_page_data[0:RAM_DEPTH-1];
-
-  // Expected descriptors and words, in completion order
+  // Beside the page reference of tb_frame_side.svh: the cycle a FULL page's last word was
+  // accepted on m_frm (page not yet freed) and the expected descriptors in completion order
+  integer ref_accepted_cycle[0:PAGES-1];
   reg [CHANNEL_W-1:0] dq_channel[0:DESC_QUEUE-1];
   reg dq_page[0:DESC_QUEUE-1];
   integer dq_length[0:DESC_QUEUE-1];
   reg dq_sum_ok[0:DESC_QUEUE-1];
   integer dq_head, dq_tail;
-  reg [CHANNEL_W-1:0] wq_channel[0:WORD_QUEUE-1];
-  reg [WORD_W-1:0] wq_data[0:WORD_QUEUE-1];
-  reg wq_page[0:WORD_QUEUE-1];
-  reg wq_first[0:WORD_QUEUE-1];
-  reg wq_last[0:WORD_QUEUE-1];
-  reg wq_sum_ok[0:WORD_QUEUE-1];
-  integer wq_head, wq_tail;
-  integer oq_cycle[0:OVERRUN_QUEUE-1];
-  integer oq_head, oq_tail;
   // Write queue level as section 7.2 and 7.5 define it: a data word that is kept enters
   // unless WQ_DEPTH words wait (ready is the registered "not full"); the head leaves in
   // every cycle without a read of frame out.
@@ -212,7 +78,7 @@ module tb_frame_out;
   integer queue_full_takes;  // of these, at data word 0
 
   // Figures and coverage counts
-  integer frames_started, frames_committed, frames_dropped, frames_delivered, words_delivered;
+  integer frames_started;
   integer overruns_seen, fill_releases, drop_releases, idle_releases, resets_done, stall_cycles;
   integer phase_overruns;
   integer frees_beside_full;  // frees of page 1 while page 0 of the channel is FULL
@@ -221,20 +87,10 @@ module tb_frame_out;
   task automatic reference_reset;
     integer index;
     begin
-      for (index = 0; index < PAGES; index = index + 1) begin
-        ref_page_state[index] = PAGE_FREE;
-        ref_accepted_cycle[index] = -1;
-      end
-      for (index = 0; index < CHANNELS; index = index + 1) begin
-        ref_fill_page[index] = -1;
-        ref_drop[index] = 1'b0;
-      end
+      reference_pages_reset();
+      for (index = 0; index < PAGES; index = index + 1) ref_accepted_cycle[index] = -1;
       dq_head   = 0;
       dq_tail   = 0;
-      wq_head   = 0;
-      wq_tail   = 0;
-      oq_head   = 0;
-      oq_tail   = 0;
       wqm_level = 0;
       wqm_push  = 1'b0;
     end
@@ -246,32 +102,15 @@ module tb_frame_out;
       if (spacing_legal) fail("write queue full under the legal word spacing", channel, index);
       queue_full_drops = queue_full_drops + 1;
       if (index == 0) queue_full_takes = queue_full_takes + 1;
-      ref_drop[channel] = 1'b1;
-      frames_dropped = frames_dropped + 1;
+      expect_drop(channel);
       phase_overruns = phase_overruns + 1;
-      oq_cycle[oq_tail%OVERRUN_QUEUE] = cycle_count;
-      oq_tail = oq_tail + 1;
     end
   endtask
-
-  function automatic integer page_slot(input integer channel, input integer page);
-    begin
-      page_slot = channel * 2 + page;
-    end
-  endfunction
-
-  function automatic integer word_slot(input integer channel, input integer page,
-                                       input integer index);
-    begin
-      word_slot = (channel * 2 + page) * PAGE_WORDS + index;
-    end
-  endfunction
 
   // A word at P9 as the reference sees it (section 7 table)
   task automatic reference_word(input integer channel, input integer index, input integer length,
                                 input [WORD_W-1:0] data, input is_data, input is_end, input sum_ok);
     integer page;
-    integer word;
     begin
       if (is_data && index == 0) begin
         if (ref_fill_page[channel] >= 0) begin
@@ -279,22 +118,14 @@ module tb_frame_out;
           ref_page_state[page_slot(channel, ref_fill_page[channel])] = PAGE_FREE;
           ref_fill_page[channel] = -1;
         end
-        if (ref_page_state[page_slot(channel, 0)] == PAGE_FREE) page = 0;
-        else if (ref_page_state[page_slot(channel, 1)] == PAGE_FREE) page = 1;
-        else page = -1;
+        page = free_page_of(channel);
         if (page < 0) begin
-          ref_drop[channel] = 1'b1;
-          frames_dropped = frames_dropped + 1;
+          expect_drop(channel);
           phase_overruns = phase_overruns + 1;
-          oq_cycle[oq_tail%OVERRUN_QUEUE] = cycle_count;
-          oq_tail = oq_tail + 1;
         end else if (wqm_level >= WQ_DEPTH) begin
           reference_queue_full(channel, index);
         end else begin
-          ref_drop[channel] = 1'b0;
-          ref_page_state[page_slot(channel, page)] = PAGE_FILL;
-          ref_fill_page[channel] = page;
-          ref_page_data[word_slot(channel, page, 0)] = data;
+          expect_page_taken(channel, page, data);
           wqm_push = 1'b1;
         end
       end else if (is_data) begin
@@ -312,27 +143,13 @@ module tb_frame_out;
       end else if (is_end) begin
         if (!ref_drop[channel] && ref_fill_page[channel] >= 0) begin
           page = ref_fill_page[channel];
-          ref_page_state[page_slot(channel, page)] = PAGE_FULL;
-          ref_fill_page[channel] = -1;
           dq_channel[dq_tail%DESC_QUEUE] = channel;
           dq_page[dq_tail%DESC_QUEUE] = page;
           dq_length[dq_tail%DESC_QUEUE] = length;
           dq_sum_ok[dq_tail%DESC_QUEUE] = sum_ok;
           dq_tail = dq_tail + 1;
-          for (word = 0; word < length; word = word + 1) begin
-            wq_channel[wq_tail%WORD_QUEUE] = channel;
-            wq_data[wq_tail%WORD_QUEUE] = ref_page_data[word_slot(channel, page, word)];
-            wq_page[wq_tail%WORD_QUEUE] = page;
-            wq_first[wq_tail%WORD_QUEUE] = (word == 0);
-            wq_last[wq_tail%WORD_QUEUE] = (word == length - 1);
-            wq_sum_ok[wq_tail%WORD_QUEUE] = (word == length - 1) && sum_ok;
-            wq_tail = wq_tail + 1;
-          end
-          if (wq_tail - wq_head > WORD_QUEUE || dq_tail - dq_head > DESC_QUEUE) begin
-            $display("FAIL tb_frame_out: bench queue overflow");
-            $fatal(1);
-          end
-          frames_committed = frames_committed + 1;
+          if (dq_tail - dq_head > DESC_QUEUE) fatal_failure("bench queue overflow");
+          expect_frame(channel, page, length, sum_ok);
           if (length == 1) length_one_frames = length_one_frames + 1;
           if (length == 2) length_two_frames = length_two_frames + 1;
           if (length == MAXLEN) length_max_frames = length_max_frames + 1;
@@ -361,8 +178,11 @@ module tb_frame_out;
   reg reset_seen;
   integer monitor_page;
   integer monitor_index;
+  reg monitor_last;
   integer read_channel;
   integer read_page;
+
+  initial cycle_count = 0;
 
   always @(posedge clk) begin
     cycle_count = cycle_count + 1;
@@ -388,28 +208,8 @@ module tb_frame_out;
       if ((^{m_frm_valid, desc_valid, overrun, free_valid, rd_valid, write_queue_empty, desc_ready}) === 1'bx)
         fail("control output unknown", 0, 0);
       if (m_frm_valid && m_frm_ready) begin
-        if (wq_head == wq_tail) begin
-          fail("word on m_frm with no frame committed", m_frm_channel, m_frm_data);
-        end else begin
-          monitor_index = wq_head % WORD_QUEUE;
-          if (m_frm_channel !== wq_channel[monitor_index])
-            fail("m_frm_channel differs", m_frm_channel, wq_channel[monitor_index]);
-          if (m_frm_data !== wq_data[monitor_index])
-            fail("m_frm_data differs", m_frm_data, wq_data[monitor_index]);
-          if (m_frm_first !== wq_first[monitor_index])
-            fail("m_frm_first differs", m_frm_first, wq_first[monitor_index]);
-          if (m_frm_last !== wq_last[monitor_index])
-            fail("m_frm_last differs", m_frm_last, wq_last[monitor_index]);
-          if (m_frm_sum_ok !== wq_sum_ok[monitor_index])
-            fail("m_frm_sum_ok differs", m_frm_sum_ok, wq_sum_ok[monitor_index]);
-          if (wq_last[monitor_index]) begin
-            monitor_page = page_slot(wq_channel[monitor_index], wq_page[monitor_index]);
-            ref_accepted_cycle[monitor_page] = cycle_count;
-            frames_delivered = frames_delivered + 1;
-          end
-          wq_head = wq_head + 1;
-          words_delivered = words_delivered + 1;
-        end
+        take_frm_word(monitor_last, monitor_page);
+        if (monitor_last) ref_accepted_cycle[monitor_page] = cycle_count;
       end
       if (m_frm_valid && !m_frm_ready) stall_cycles = stall_cycles + 1;
       if (desc_valid && desc_ready) begin
@@ -457,20 +257,9 @@ module tb_frame_out;
           ref_page_state[monitor_page] = PAGE_FREE;
         end
       end
-      if (overrun === 1'b1) begin
-        overruns_seen = overruns_seen + 1;
-        if (oq_head == oq_tail) begin
-          fail("overrun without a dropped frame", 0, 0);
-        end else begin
-          oq_head = oq_head + 1;
-        end
-      end else if (overrun !== 1'b0) begin
-        fail("overrun unknown", 0, 0);
-      end
-      if (oq_head != oq_tail && cycle_count - oq_cycle[oq_head % OVERRUN_QUEUE] > OVERRUN_WINDOW) begin
-        fail("dropped frame without an overrun pulse", oq_cycle[oq_head%OVERRUN_QUEUE], 0);
-        oq_head = oq_head + 1;
-      end
+      if (overrun === 1'b1) overruns_seen = overruns_seen + 1;
+      else if (overrun !== 1'b0) fail("overrun unknown", 0, 0);
+      check_overrun_pulses();
     end
   end
 
@@ -485,9 +274,6 @@ module tb_frame_out;
   // Releases per 1,000 cycles at the hazard spacing, scaled down by channel_gap /
   // CHANNEL_GAP, so that a channel sees as many releases per word as with the hazard spacing
   integer release_permille;
-  integer ready_permille;
-  integer stall_run;
-  integer max_stall_run;
   reg source_enable;
   integer release_request;  // a channel to release as soon as its spacing allows, or -1
   // Directed case only: channels whose words come every cycle, taking the port first; with
@@ -562,15 +348,7 @@ module tb_frame_out;
     reg sum_ok;
     begin
       @(negedge clk);
-      if (stall_run > 0) begin
-        m_frm_ready = 1'b0;
-        stall_run   = stall_run - 1;
-      end else if (draw(1000) < ready_permille) begin
-        m_frm_ready = 1'b1;
-      end else begin
-        m_frm_ready = 1'b0;
-        if (max_stall_run > 0) stall_run = draw(max_stall_run);
-      end
+      drive_sink_ready();
       word_valid = 1'b0;
       word_is_data = 1'b0;
       word_is_end = 1'b0;
@@ -597,16 +375,9 @@ module tb_frame_out;
             frames_started = frames_started + 1;
           end
           length = gen_length[channel];
-          data = $random(random_state);
+          data   = $random(random_state);
           sum_ok = draw(2);
-          word_valid = 1'b1;
-          word_channel = channel;
-          word_index = gen_index[channel];
-          word_data = data;
-          word_is_data = gen_index[channel] < length;
-          word_is_end = gen_index[channel] == length + 1;
-          word_sum_ok = word_is_end ? sum_ok : draw(2);
-          frame_len = length;
+          drive_word(channel, gen_index[channel], length, data, sum_ok);
           reference_word(channel, gen_index[channel], length, data, word_is_data, word_is_end,
                          sum_ok);
           gen_index[channel] = (gen_index[channel] == length + 1) ? -1 : gen_index[channel] + 1;
@@ -647,16 +418,7 @@ module tb_frame_out;
           gen_last_cycle[channel] = cycle_count;
         end
       end
-      if (!word_valid) begin
-        // Idle port values are arbitrary
-        word_channel = draw(16);
-        word_index = draw(1 << LEN_W);
-        word_data = $random(random_state);
-        word_is_data = draw(2);
-        word_is_end = draw(2);
-        word_sum_ok = draw(2);
-        frame_len = draw(1 << LEN_W);
-      end
+      if (!word_valid) drive_idle_word();
       if (!release_valid) release_channel = draw(16);
     end
   endtask
@@ -706,9 +468,7 @@ module tb_frame_out;
     integer index;
     begin
       source_enable = 1'b0;
-      ready_permille = 1000;
-      stall_run = 0;
-      max_stall_run = 0;
+      sink_always_ready();
       index = 0;
       while (outstanding(
           0
@@ -729,9 +489,7 @@ module tb_frame_out;
     integer index;
     begin
       target = frames_delivered + frames;
-      ready_permille = 1000;
-      stall_run = 0;
-      max_stall_run = 0;
+      sink_always_ready();
       index = 0;
       while (frames_delivered < target && index < 4 * RAM_DEPTH + 1000) begin
         cycle();
@@ -751,6 +509,16 @@ module tb_frame_out;
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
         gen_budget[channel] = frames;
         gen_fixed_length[channel] = fixed_length;
+      end
+    end
+  endtask
+
+  // Every channel's frames of one random length each, 1 .. min(limit, MAXLEN)
+  task automatic set_random_lengths(input integer limit);
+    integer channel;
+    begin
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        gen_fixed_length[channel] = 1 + draw((MAXLEN < limit) ? MAXLEN : limit);
       end
     end
   endtask
@@ -852,10 +620,7 @@ module tb_frame_out;
   initial begin
     error_count = 0;
     frames_started = 0;
-    frames_committed = 0;
-    frames_dropped = 0;
-    frames_delivered = 0;
-    words_delivered = 0;
+    clear_frame_counts();
     overruns_seen = 0;
     fill_releases = 0;
     drop_releases = 0;
@@ -876,22 +641,9 @@ module tb_frame_out;
     length_max_frames = 0;
     reset_seen = 1'b0;
     phase_name = "reset";
-    if (!$value$plusargs("seed=%d", seed)) begin
-      $display("FAIL tb_frame_out: no +seed=N");
-      $fatal(1);
-    end
+    read_seed(seed);
     random_state = seed;
-    rst = 1'b1;
-    word_valid = 1'b0;
-    word_channel = 0;
-    word_index = 0;
-    word_data = 0;
-    word_is_data = 1'b0;
-    word_is_end = 1'b0;
-    word_sum_ok = 1'b0;
-    frame_len = 1;
-    release_valid = 1'b0;
-    release_channel = 0;
+    word_port_reset();
     m_frm_ready = 1'b0;
     stall_run = 0;
     max_stall_run = 0;
@@ -951,9 +703,7 @@ module tb_frame_out;
     ready_permille = 0;
     max_stall_run  = 0;
     set_budgets(6, 0);
-    for (phase_index = 0; phase_index < CHANNELS; phase_index = phase_index + 1) begin
-      gen_fixed_length[phase_index] = 1 + draw((MAXLEN < 3) ? MAXLEN : 3);
-    end
+    set_random_lengths(3);
     run_source(source_time(6, 3));
     ready_permille = 700;
     max_stall_run  = 6;
@@ -1023,9 +773,7 @@ module tb_frame_out;
     ready_permille = 750;
     max_stall_run = 16;
     set_budgets(30, 0);
-    for (phase_index = 0; phase_index < CHANNELS; phase_index = phase_index + 1) begin
-      gen_fixed_length[phase_index] = 1 + draw((MAXLEN < 24) ? MAXLEN : 24);
-    end
+    set_random_lengths(24);
     run_source(source_time(30, 24));
     release_permille = 0;
     drain();
@@ -1174,15 +922,7 @@ module tb_frame_out;
         overruns_seen, fill_releases, drop_releases, idle_releases, resets_done, stall_cycles,
         length_one_frames, length_two_frames, length_max_frames, frees_beside_full, wqm_level_max,
         WQ_DEPTH);
-    if (error_count == 0) begin
-      $display("PASS tb_frame_out CHANNELS=%0d MAXLEN=%0d seed %0d (%0d cycles)", CHANNELS, MAXLEN,
-               seed, cycle_count);
-      $finish;
-    end else begin
-      $display("FAIL tb_frame_out CHANNELS=%0d MAXLEN=%0d: %0d errors", CHANNELS, MAXLEN,
-               error_count);
-      $fatal(1);
-    end
+    finish_frame_test(seed);
   end
 
 endmodule

@@ -1,28 +1,18 @@
 # Vectors for tb_frame_sync: bit streams with planted sync words, errors, inversions and
 # misses, each step's expected outputs from the receiver model (specification section 6),
-# including the frame boundary flag and the matched-polarity sync error count.
+# including the frame boundary flag, the matched-polarity sync error count and the frame close.
 # Usage: gen_frame_sync.py OUT [MAXLEN=n] [SYNC_ERRS=n] [MISS_LIMIT=n] [SEED_NAME=name]
 import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model  # noqa: E402
 
 SCAN, CHECK, VERIFY, LOCK = model.FS_SCAN, model.FS_CHECK, model.FS_VERIFY, model.FS_LOCK
 STATE_NAMES = {SCAN: "SCAN", CHECK: "CHECK", VERIFY: "VERIFY", LOCK: "LOCK"}
 MASK32 = 0xFFFFFFFF
 RETRIES = 200
-
-
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "frame_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_frame_sync: no seed named %s" % name)
 
 
 def word_bits(value, width):
@@ -93,6 +83,8 @@ class Generator:
         self.boundaries = {name: 0 for name in (
             "check_pass", "check_fail", "verify_pass", "verify_fail", "lock_hit", "lock_inverted_hit",
             "lock_miss", "lock_to_scan")}
+        # Frame closes, confirmed and not (section 6, frame close)
+        self.closes = {"confirmed": 0, "unconfirmed": 0}
 
     def step(self, ctx, valid, decision):
         out = model.frame_sync(valid, decision, ctx["sync_word"], ctx["frame_len"], ctx["fs_state"],
@@ -105,8 +97,9 @@ class Generator:
         return out, new
 
     def check_boundary(self, ctx, valid, decision, out):
-        """frame_boundary and sync_errors written again here from section 6, independently of
-        the model: a disagreement stops the generator. Returns the kind of boundary or None."""
+        """frame_boundary, sync_errors, frame_close and frame_confirmed written again here from
+        section 6, independently of the model: a disagreement stops the generator. Returns the
+        kind of boundary or None."""
         shift_next = ((ctx["shift_reg"] << 1) | (decision ^ ctx["polarity"])) & MASK32
         errs = bin(shift_next ^ ctx["sync_word"]).count("1")
         boundary = int(bool(valid) and ctx["fs_state"] != SCAN and
@@ -114,8 +107,17 @@ class Generator:
         if out["frame_boundary"] != boundary:
             sys.exit("gen_frame_sync: model frame_boundary %d, section 6 gives %d for %r" % (
                 out["frame_boundary"], boundary, ctx))
+        close = int(boundary and ctx["fs_state"] == LOCK)
+        if out["frame_close"] != close:
+            sys.exit("gen_frame_sync: model frame_close %d, section 6 gives %d for %r" % (
+                out["frame_close"], close, ctx))
+        if out["frame_close"] and out["word_valid"]:
+            sys.exit("gen_frame_sync: a word event and a frame close on one bit for %r" % ctx)
         if not boundary:
             return None
+        if close and out["frame_confirmed"] != int(errs <= self.sync_errs):
+            sys.exit("gen_frame_sync: model frame_confirmed %d with %d errors for %r" % (
+                out["frame_confirmed"], errs, ctx))
         inverted_hit = ctx["fs_state"] == LOCK and errs >= 32 - self.sync_errs
         expected = 32 - errs if inverted_hit else errs
         if out["sync_errors"] != expected:
@@ -158,11 +160,14 @@ class Generator:
             self.steps += 1
             if out["boundary_kind"] is not None:
                 self.boundaries[out["boundary_kind"]] += 1
-            self.lines.append("B %d %d %d %08x %d %d %d %d %d %04x %d %d %d %d %d %d %d" % (
+            if out["frame_close"]:
+                self.closes["confirmed" if out["frame_confirmed"] else "unconfirmed"] += 1
+            self.lines.append("B %d %d %d %08x %d %d %d %d %d %04x %d %d %d %d %d %d %d %d %d" % (
                 valid, decision, out["fs_state_next"], out["shift_reg_next"], out["polarity_next"],
                 out["bit_count_next"], out["miss_count_next"], out["word_valid"], out["word_index"],
                 out["word_data"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
-                out["word_is_sum1"], out["lock_next"], out["frame_boundary"], out["sync_errors"]))
+                out["word_is_sum1"], out["lock_next"], out["frame_boundary"], out["sync_errors"],
+                out["frame_close"], out["frame_confirmed"]))
 
     def fresh_context(self, sync_word, frame_len, polarity=None):
         return dict(fs_state=SCAN, shift_reg=self.rng.getrandbits(32),
@@ -512,7 +517,7 @@ def main():
     params = dict(MAXLEN="256", SYNC_ERRS="2", MISS_LIMIT="3", SEED_NAME="frame-sync")
     params.update(dict(arg.split("=", 1) for arg in sys.argv[2:]))
     maxlen, sync_errs, miss_limit = int(params["MAXLEN"]), int(params["SYNC_ERRS"]), int(params["MISS_LIMIT"])
-    rng = random.Random(load_seed(params["SEED_NAME"]))
+    rng = random.Random(load_seed(params["SEED_NAME"], "frame_seeds.txt"))
     gen = Generator(maxlen, sync_errs, miss_limit, rng)
 
     for target in (SCAN, CHECK, VERIFY, LOCK):
@@ -538,11 +543,14 @@ def main():
     missed = [name for name in wanted if gen.boundaries[name] == 0]
     if missed:
         sys.exit("gen_frame_sync: no frame boundary of kind %s" % ", ".join(missed))
+    if min(gen.closes.values()) == 0:
+        sys.exit("gen_frame_sync: frame closes not of both kinds (%r)" % gen.closes)
     with open(sys.argv[1], "w") as handle:
         handle.write("\n".join(gen.lines) + "\nE\n")
-    print("gen_frame_sync: %d scenarios, %d steps, MAXLEN=%d SYNC_ERRS=%d MISS_LIMIT=%d, boundaries %s" % (
-        gen.scenarios, gen.steps, maxlen, sync_errs, miss_limit,
-        " ".join("%s=%d" % item for item in sorted(gen.boundaries.items()))))
+    print("gen_frame_sync: %d scenarios, %d steps, MAXLEN=%d SYNC_ERRS=%d MISS_LIMIT=%d, boundaries %s, "
+          "closes %s" % (gen.scenarios, gen.steps, maxlen, sync_errs, miss_limit,
+                         " ".join("%s=%d" % item for item in sorted(gen.boundaries.items())),
+                         " ".join("%s=%d" % item for item in sorted(gen.closes.items()))))
 
 
 if __name__ == "__main__":

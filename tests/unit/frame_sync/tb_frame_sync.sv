@@ -1,7 +1,7 @@
 // Unit test of usher_frame_sync: replays generated bit streams with the channel context
 // held in the bench (fed back from the unit's _next outputs, as the frame context
-// partition does) and compares every output, frame boundary and sync error count
-// included, with the receiver model's step.
+// partition does) and compares every output, frame boundary, sync error count and frame
+// close included, with the receiver model's step.
 `timescale 1ns / 1ps
 
 module tb_frame_sync;
@@ -10,6 +10,9 @@ module tb_frame_sync;
   parameter SYNC_ERRS = 2;
   parameter MISS_LIMIT = 3;
 
+  localparam BENCH_NAME = "tb_frame_sync";
+  localparam STEP_TAG = "B";
+  localparam TITLE_KIND = "scenario";
   localparam SYNC_W = 32;
   localparam WORD_W = 16;
   localparam MISS_W = 4;
@@ -19,9 +22,8 @@ module tb_frame_sync;
   localparam FRAME_CNT_W = $clog2(16 * (MAXLEN + 4) + 1);
   localparam WATCHDOG_CYCLES = 2000000;
   localparam MAX_REPORTS = 20;
-  localparam TAG_CHARS = 48;
 
-  reg clk;
+  wire clk;
   reg bit_valid;
   reg bit_decision;
   reg [SYNC_W-1:0] sync_word;
@@ -46,6 +48,10 @@ module tb_frame_sync;
   wire lock_next;
   wire frame_boundary;
   wire [SYNC_ERR_W-1:0] sync_errors;
+  wire frame_close;
+  wire frame_confirmed;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_frame_sync #(
       .MAXLEN    (MAXLEN),
@@ -75,198 +81,158 @@ module tb_frame_sync;
       .word_is_sum1   (word_is_sum1),
       .lock_next      (lock_next),
       .frame_boundary (frame_boundary),
-      .sync_errors    (sync_errors)
+      .sync_errors    (sync_errors),
+      .frame_close    (frame_close),
+      .frame_confirmed(frame_confirmed)
   );
 
   integer error_count;
-  integer step_count;
   integer word_count;
   integer lock_steps;
   integer boundary_count;
-  integer scenario_count;
-  integer cycle_count;
-  reg [8*TAG_CHARS-1:0] scenario_tag;
+  integer close_count;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "tb_report.svh"
+  `include "tb_stream.svh"
 
-  always @(posedge clk) cycle_count = cycle_count + 1;
-
-  initial begin : watchdog
-    cycle_count = 0;
-    wait (cycle_count >= WATCHDOG_CYCLES);
-    $display("FAIL tb_frame_sync: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
-
-  task automatic report(input [8*40-1:0] field, input [63:0] observed, input [63:0] expected);
+  // L: the channel context held in the bench, the sync word and the frame length
+  task automatic load_line;
+    integer load_state, load_polarity, load_count, load_miss, load_len;
+    reg [31:0] load_shift, load_sync;
     begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("FAIL tb_frame_sync: scenario %0s step %0d: %0s = %0h, model %0h", scenario_tag,
-                 step_count, field, observed, expected);
-      end
+      if ($fscanf(
+              vector_file,
+              "%d %h %d %d %d %h %d",
+              load_state,
+              load_shift,
+              load_polarity,
+              load_count,
+              load_miss,
+              load_sync,
+              load_len
+          ) != 7)
+        fatal_failure($sformatf("unparsed load line after step %0d", step_count));
+      fs_state   = load_state;
+      shift_reg  = load_shift;
+      polarity   = load_polarity;
+      bit_count  = load_count;
+      miss_count = load_miss;
+      sync_word  = load_sync;
+      frame_len  = load_len;
     end
   endtask
 
-  integer vector_file;
-  integer scanned;
-  reg [8*8-1:0] line_tag;
-  integer in_valid, in_decision;
-  integer load_state, load_polarity, load_count, load_miss, load_len;
-  reg [31:0] load_shift, load_sync;
-  integer exp_state, exp_polarity, exp_count, exp_miss, exp_word_valid, exp_index, exp_first;
-  integer exp_is_data, exp_is_sum2, exp_is_sum1, exp_lock, exp_boundary, exp_sync_errors;
-  reg [31:0] exp_shift;
-  reg [15:0] exp_data;
-  reg [8*512-1:0] vector_path;
-  reg done;
+  // B: one bit step against the model's step
+  task automatic step_line;
+    integer in_valid, in_decision;
+    integer exp_state, exp_polarity, exp_count, exp_miss, exp_word_valid, exp_index, exp_first;
+    integer exp_is_data, exp_is_sum2, exp_is_sum1, exp_lock, exp_boundary, exp_sync_errors;
+    integer exp_close, exp_confirmed;
+    reg [31:0] exp_shift;
+    reg [15:0] exp_data;
+    begin
+      if ($fscanf(
+              vector_file,
+              "%d %d %d %h %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d",
+              in_valid,
+              in_decision,
+              exp_state,
+              exp_shift,
+              exp_polarity,
+              exp_count,
+              exp_miss,
+              exp_word_valid,
+              exp_index,
+              exp_data,
+              exp_first,
+              exp_is_data,
+              exp_is_sum2,
+              exp_is_sum1,
+              exp_lock,
+              exp_boundary,
+              exp_sync_errors,
+              exp_close,
+              exp_confirmed
+          ) != 19)
+        fatal_failure($sformatf("unparsed step line after step %0d", step_count));
+      @(negedge clk);
+      bit_valid = in_valid;
+      bit_decision = in_decision;
+      #1;
+      step_count = step_count + 1;
+      if (fs_state_next !== exp_state[1:0]) report_step("fs_state_next", fs_state_next, exp_state);
+      if (shift_reg_next !== exp_shift) report_step("shift_reg_next", shift_reg_next, exp_shift);
+      if (polarity_next !== exp_polarity[0])
+        report_step("polarity_next", polarity_next, exp_polarity);
+      if (bit_count_next !== exp_count[FRAME_CNT_W-1:0])
+        report_step("bit_count_next", bit_count_next, exp_count);
+      if (miss_count_next !== exp_miss[MISS_W-1:0])
+        report_step("miss_count_next", miss_count_next, exp_miss);
+      if (lock_next !== exp_lock[0]) report_step("lock_next", lock_next, exp_lock);
+      if (word_valid !== exp_word_valid[0]) report_step("word_valid", word_valid, exp_word_valid);
+      if (frame_boundary !== exp_boundary[0])
+        report_step("frame_boundary", frame_boundary, exp_boundary);
+      // sync_errors is meaningful only with frame_boundary (specification section 10)
+      if (exp_boundary != 0) begin
+        boundary_count = boundary_count + 1;
+        if (sync_errors !== exp_sync_errors[SYNC_ERR_W-1:0])
+          report_step("sync_errors", sync_errors, exp_sync_errors);
+      end
+      if (frame_close !== exp_close[0]) report_step("frame_close", frame_close, exp_close);
+      // frame_confirmed is meaningful only with frame_close (specification section 10)
+      if (exp_close != 0) begin
+        close_count = close_count + 1;
+        if (frame_confirmed !== exp_confirmed[0])
+          report_step("frame_confirmed", frame_confirmed, exp_confirmed);
+      end
+      // The word fields are meaningful only with word_valid (specification section 6)
+      if (exp_word_valid != 0) begin
+        word_count = word_count + 1;
+        if (word_index !== exp_index[LEN_W-1:0]) report_step("word_index", word_index, exp_index);
+        if (word_data !== exp_data) report_step("word_data", word_data, exp_data);
+        if (word_first !== exp_first[0]) report_step("word_first", word_first, exp_first);
+        if (word_is_data !== exp_is_data[0]) report_step("word_is_data", word_is_data, exp_is_data);
+        if (word_is_sum2 !== exp_is_sum2[0]) report_step("word_is_sum2", word_is_sum2, exp_is_sum2);
+        if (word_is_sum1 !== exp_is_sum1[0]) report_step("word_is_sum1", word_is_sum1, exp_is_sum1);
+      end
+      if (exp_lock != 0) lock_steps = lock_steps + 1;
+      // Context held in the bench: the unit's outputs when they agree with the model,
+      // the model's values otherwise, so that one slip is reported once.
+      fs_state   = exp_state;
+      shift_reg  = exp_shift;
+      polarity   = exp_polarity;
+      bit_count  = exp_count;
+      miss_count = exp_miss;
+    end
+  endtask
 
   initial begin
     error_count = 0;
-    step_count = 0;
     word_count = 0;
     lock_steps = 0;
     boundary_count = 0;
-    scenario_count = 0;
-    scenario_tag = "none";
-    done = 1'b0;
+    close_count = 0;
     bit_valid = 1'b0;
     bit_decision = 1'b0;
-    if (!$value$plusargs("vectors=%s", vector_path)) begin
-      $display("FAIL tb_frame_sync: no +vectors=FILE");
-      $fatal(1);
-    end
-    vector_file = $fopen(vector_path, "r");
-    if (vector_file == 0) begin
-      $display("FAIL tb_frame_sync: cannot open %0s", vector_path);
-      $fatal(1);
-    end
-    while (!done) begin
-      scanned = $fscanf(vector_file, "%s", line_tag);
-      if (scanned != 1) begin
-        $display("FAIL tb_frame_sync: vector file ends without its end line");
-        $fatal(1);
-      end
-      if (line_tag == "T") begin
-        scanned = $fscanf(vector_file, "%s", scenario_tag);
-        scenario_count = scenario_count + 1;
-      end else if (line_tag == "L") begin
-        scanned = $fscanf(
-            vector_file,
-            "%d %h %d %d %d %h %d",
-            load_state,
-            load_shift,
-            load_polarity,
-            load_count,
-            load_miss,
-            load_sync,
-            load_len
-        );
-        if (scanned != 7) begin
-          $display("FAIL tb_frame_sync: unparsed load line after step %0d", step_count);
-          $fatal(1);
-        end
-        fs_state   = load_state;
-        shift_reg  = load_shift;
-        polarity   = load_polarity;
-        bit_count  = load_count;
-        miss_count = load_miss;
-        sync_word  = load_sync;
-        frame_len  = load_len;
-      end else if (line_tag == "B") begin
-        scanned = $fscanf(
-            vector_file,
-            "%d %d %d %h %d %d %d %d %d %h %d %d %d %d %d %d %d",
-            in_valid,
-            in_decision,
-            exp_state,
-            exp_shift,
-            exp_polarity,
-            exp_count,
-            exp_miss,
-            exp_word_valid,
-            exp_index,
-            exp_data,
-            exp_first,
-            exp_is_data,
-            exp_is_sum2,
-            exp_is_sum1,
-            exp_lock,
-            exp_boundary,
-            exp_sync_errors
-        );
-        if (scanned != 17) begin
-          $display("FAIL tb_frame_sync: unparsed step line after step %0d", step_count);
-          $fatal(1);
-        end
-        @(negedge clk);
-        bit_valid = in_valid;
-        bit_decision = in_decision;
-        #1;
-        step_count = step_count + 1;
-        if (fs_state_next !== exp_state[1:0]) report("fs_state_next", fs_state_next, exp_state);
-        if (shift_reg_next !== exp_shift) report("shift_reg_next", shift_reg_next, exp_shift);
-        if (polarity_next !== exp_polarity[0]) report("polarity_next", polarity_next, exp_polarity);
-        if (bit_count_next !== exp_count[FRAME_CNT_W-1:0])
-          report("bit_count_next", bit_count_next, exp_count);
-        if (miss_count_next !== exp_miss[MISS_W-1:0])
-          report("miss_count_next", miss_count_next, exp_miss);
-        if (lock_next !== exp_lock[0]) report("lock_next", lock_next, exp_lock);
-        if (word_valid !== exp_word_valid[0]) report("word_valid", word_valid, exp_word_valid);
-        if (frame_boundary !== exp_boundary[0])
-          report("frame_boundary", frame_boundary, exp_boundary);
-        // sync_errors is meaningful only with frame_boundary (specification section 10)
-        if (exp_boundary != 0) begin
-          boundary_count = boundary_count + 1;
-          if (sync_errors !== exp_sync_errors[SYNC_ERR_W-1:0])
-            report("sync_errors", sync_errors, exp_sync_errors);
-        end
-        // The word fields are meaningful only with word_valid (specification section 6)
-        if (exp_word_valid != 0) begin
-          word_count = word_count + 1;
-          if (word_index !== exp_index[LEN_W-1:0]) report("word_index", word_index, exp_index);
-          if (word_data !== exp_data) report("word_data", word_data, exp_data);
-          if (word_first !== exp_first[0]) report("word_first", word_first, exp_first);
-          if (word_is_data !== exp_is_data[0]) report("word_is_data", word_is_data, exp_is_data);
-          if (word_is_sum2 !== exp_is_sum2[0]) report("word_is_sum2", word_is_sum2, exp_is_sum2);
-          if (word_is_sum1 !== exp_is_sum1[0]) report("word_is_sum1", word_is_sum1, exp_is_sum1);
-        end
-        if (exp_lock != 0) lock_steps = lock_steps + 1;
-        // Context held in the bench: the unit's outputs when they agree with the model,
-        // the model's values otherwise, so that one slip is reported once.
-        fs_state   = exp_state;
-        shift_reg  = exp_shift;
-        polarity   = exp_polarity;
-        bit_count  = exp_count;
-        miss_count = exp_miss;
-      end else if (line_tag == "E") begin
-        done = 1'b1;
-      end else begin
-        $display("FAIL tb_frame_sync: unknown line tag %0s after step %0d", line_tag, step_count);
-        $fatal(1);
-      end
-    end
-    $fclose(vector_file);
-    if (step_count < 1000 || word_count < 100 || lock_steps < 100 || boundary_count < 100) begin
+    replay_stream();
+    if (step_count < 1000 || word_count < 100 || lock_steps < 100 || boundary_count < 100
+        || close_count < 50) begin
       error_count = error_count + 1;
       $display(
-          "FAIL tb_frame_sync: too little exercised (%0d steps, %0d words, %0d in LOCK, %0d boundaries)",
-          step_count, word_count, lock_steps, boundary_count);
+          "FAIL tb_frame_sync: too little exercised (%0d steps, %0d words, %0d in LOCK, %0d boundaries, %0d closes)",
+          step_count, word_count, lock_steps, boundary_count, close_count);
     end
-    if (error_count == 0) begin
-      $display(
-          "PASS tb_frame_sync MAXLEN=%0d SYNC_ERRS=%0d MISS_LIMIT=%0d (%0d scenarios, %0d steps, %0d words, %0d boundaries)",
-          MAXLEN, SYNC_ERRS, MISS_LIMIT, scenario_count, step_count, word_count, boundary_count);
-      $finish;
-    end else begin
-      $display(
-          "FAIL tb_frame_sync MAXLEN=%0d SYNC_ERRS=%0d MISS_LIMIT=%0d: %0d mismatches in %0d steps",
-          MAXLEN, SYNC_ERRS, MISS_LIMIT, error_count, step_count);
-      $fatal(1);
-    end
+    finish_test($sformatf(
+                "MAXLEN=%0d SYNC_ERRS=%0d MISS_LIMIT=%0d (%0d scenarios, %0d steps, %0d words, %0d boundaries, %0d closes)",
+                MAXLEN,
+                SYNC_ERRS,
+                MISS_LIMIT,
+                title_count,
+                step_count,
+                word_count,
+                boundary_count,
+                close_count
+                ));
   end
 
 endmodule

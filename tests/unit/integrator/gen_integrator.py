@@ -7,9 +7,8 @@ import os
 import random
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model, parameters, write_vectors  # noqa: E402
 
 RANDOM_VECTORS = 6000
 FULL_SCALE_SAMPLES = 5000
@@ -18,18 +17,8 @@ LONGEST_WINDOW = 2951
 OUTPUTS = ("acc_i_next", "acc_q_next", "first_half_i_next", "dump_i", "dump_q", "bit_sum")
 
 
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "dp_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_integrator: no seed named %s" % name)
-
-
 def main():
-    params = dict(SMP_W=12)
-    params.update({key: int(value) for key, value in (arg.split("=") for arg in sys.argv[2:])})
+    params = parameters(SMP_W=12)
     smp_w = params["SMP_W"]
     acc_w = model.acc_w(smp_w)
     rng = random.Random(load_seed("integrator"))
@@ -98,11 +87,7 @@ def main():
         next_strobe = "boundary" if next_strobe == "mid" else "mid"
     chain(stream)
 
-    missed = [name for name, hit in goals.items() if not hit]
-    if missed:
-        sys.exit("%s: directed vectors miss their goals: %s" % (os.path.basename(__file__), ", ".join(missed)))
-    with open(sys.argv[1], "w") as handle:
-        handle.write("\n".join(lines) + "\nEND %d\n" % len(lines))
+    write_vectors(lines, goals)
 
 
 if __name__ == "__main__":

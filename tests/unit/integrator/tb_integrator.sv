@@ -8,13 +8,13 @@ module tb_integrator;
 
   parameter SMP_W = 12;
 
+  localparam BENCH_NAME = "unit_integrator";
   localparam ACC_W = SMP_W + 13;
   localparam OUTPUTS = 6;
-  localparam MAX_FIELDS = 7 + OUTPUTS;
+  localparam FIELDS = 7 + OUTPUTS;
   localparam WATCHDOG_CYCLES = 2000000;
-  localparam MAX_REPORTS = 20;
 
-  reg clk;
+  wire clk;
   reg signed [SMP_W-1:0] mix_i;
   reg signed [SMP_W-1:0] mix_q;
   reg signed [ACC_W-1:0] acc_i;
@@ -28,6 +28,8 @@ module tb_integrator;
   wire signed [ACC_W-1:0] dump_i;
   wire signed [ACC_W-1:0] dump_q;
   wire signed [ACC_W:0] bit_sum;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_integrator #(
       .SMP_W(SMP_W)
@@ -47,53 +49,27 @@ module tb_integrator;
       .bit_sum          (bit_sum)
   );
 
-  integer error_count;
-  integer vector_count;
   integer chain_count;
-  string vector_tag;
-  reg signed [63:0] field[0:MAX_FIELDS-1];
   // Chained context, loaded from the unit's next values after every C vector
   reg signed [ACC_W-1:0] chain_acc_i;
   reg signed [ACC_W-1:0] chain_acc_q;
   reg signed [ACC_W-1:0] chain_first_half_i;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "tb_replay.svh"
 
-  initial begin : watchdog
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL unit_integrator: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
-
-  task automatic check(input string name, input signed [63:0] got, input signed [63:0] expected);
-    begin
-      if (got !== expected) begin
-        error_count = error_count + 1;
-        if (error_count <= MAX_REPORTS)
-          $display(
-              {
-                "FAIL unit_integrator: vector %0d (%0s) %0s = %0d,",
-                " expected %0d; mix_i=%0d mix_q=%0d",
-                " acc_i=%0d acc_q=%0d first_half_i=%0d mid=%0d boundary=%0d"
-              },
-              vector_count + 1,
-              vector_tag,
-              name,
-              got,
-              expected,
-              mix_i,
-              mix_q,
-              acc_i,
-              acc_q,
-              first_half_i,
-              mid_strobe,
-              boundary_strobe
-          );
-      end
-    end
+  // The inputs as applied, for mismatch reports: a chained vector takes its context from
+  // the chain, not from its fields
+  task automatic note_inputs;
+    vector_text = $sformatf(
+        "mix_i=%0d mix_q=%0d acc_i=%0d acc_q=%0d first_half_i=%0d mid=%0d boundary=%0d",
+        mix_i,
+        mix_q,
+        acc_i,
+        acc_q,
+        first_half_i,
+        mid_strobe,
+        boundary_strobe
+    );
   endtask
 
   task automatic check_outputs(input integer first);
@@ -107,59 +83,16 @@ module tb_integrator;
     end
   endtask
 
-  task automatic read_fields(input integer file, input integer count);
-    integer index;
-    reg signed [63:0] value;
+  task automatic apply_vector;
     begin
-      for (index = 0; index < count; index = index + 1) begin
-        if ($fscanf(file, "%d", value) != 1) begin
-          $display("FAIL unit_integrator: unparsed field %0d of vector %0d (%0s)", index,
-                   vector_count + 1, vector_tag);
-          $fatal(1);
-        end
-        field[index] = value;
-      end
-    end
-  endtask
-
-  initial begin : replay
-    string path;
-    integer file;
-    integer declared;
-    reg done;
-    error_count = 0;
-    vector_count = 0;
-    chain_count = 0;
-    declared = -1;
-    done = 1'b0;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $display("FAIL unit_integrator: no +vectors=FILE given");
-      $fatal(1);
-    end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      $display("FAIL unit_integrator: cannot open %0s", path);
-      $fatal(1);
-    end
-    while (!done) begin
-      @(negedge clk);
-      if ($fscanf(file, "%s", vector_tag) != 1) begin
-        $display("FAIL unit_integrator: vector file ends without END after %0d vectors",
-                 vector_count);
-        $fatal(1);
-      end
-      if (vector_tag == "END") begin
-        if ($fscanf(file, "%d", declared) != 1) declared = -1;
-        done = 1'b1;
-      end else if (vector_tag == "R") begin
-        read_fields(file, 3);
+      if (vector_tag == "R") begin
+        read_fields(3);
         chain_acc_i = field[0][ACC_W-1:0];
         chain_acc_q = field[1][ACC_W-1:0];
         chain_first_half_i = field[2][ACC_W-1:0];
         chain_count = chain_count + 1;
-        vector_count = vector_count + 1;
       end else if (vector_tag == "C") begin
-        read_fields(file, 4 + OUTPUTS);
+        read_fields(4 + OUTPUTS);
         mix_i = field[0][SMP_W-1:0];
         mix_q = field[1][SMP_W-1:0];
         acc_i = chain_acc_i;
@@ -168,13 +101,13 @@ module tb_integrator;
         mid_strobe = field[2][0];
         boundary_strobe = field[3][0];
         #1;
+        note_inputs();
         check_outputs(4);
         chain_acc_i = acc_i_next;
         chain_acc_q = acc_q_next;
         chain_first_half_i = first_half_i_next;
-        vector_count = vector_count + 1;
       end else begin
-        read_fields(file, 7 + OUTPUTS);
+        read_fields(7 + OUTPUTS);
         mix_i = field[0][SMP_W-1:0];
         mix_q = field[1][SMP_W-1:0];
         acc_i = field[2][ACC_W-1:0];
@@ -183,25 +116,19 @@ module tb_integrator;
         mid_strobe = field[5][0];
         boundary_strobe = field[6][0];
         #1;
+        note_inputs();
         check_outputs(7);
-        vector_count = vector_count + 1;
       end
     end
-    $fclose(file);
-    if (declared != vector_count || vector_count == 0 || chain_count == 0) begin
-      $display("FAIL unit_integrator: %0d vectors and %0d chains read, END line declares %0d",
-               vector_count, chain_count, declared);
-      $fatal(1);
-    end
-    if (error_count == 0) begin
-      $display("PASS unit_integrator (SMP_W=%0d, %0d vectors, %0d chains)", SMP_W, vector_count,
-               chain_count);
-      $finish;
-    end else begin
-      $display("FAIL unit_integrator: %0d mismatches in %0d vectors (SMP_W=%0d)", error_count,
-               vector_count, SMP_W);
-      $fatal(1);
-    end
+  endtask
+
+  initial begin
+    chain_count = 0;
+    // Vectors of three kinds, each reading its own fields (apply_vector)
+    replay_vectors("", 0);
+    if (chain_count == 0) fatal_failure("no chained stream (R line) in the vector file");
+    replay_note = $sformatf(", %0d chains", chain_count);
+    finish_replay($sformatf("SMP_W=%0d", SMP_W));
   end
 
 endmodule

@@ -6,32 +6,23 @@
 module tb_ctrl_bind;
 
   parameter integer CHANNELS = 8;
+  localparam BENCH_NAME = "tb_ctrl_bind";
   localparam integer SMP_W = 12;
   localparam integer PHASE_W = 24;
   localparam integer RUN_CYCLES = 60000;
   localparam integer WATCHDOG_CYCLES = 200000;
+  localparam integer MAX_REPORTS = 20;
   localparam integer ERR_LATENCY = 24;  // a bad sample may wait behind a held or stalled head
   localparam integer BIT_RATE_64K = 214748;
   localparam integer BIT_RATE_1K = 3355;
 
-  reg clk;
+  wire clk;
   reg rst;
   reg s_smp_valid;
   wire s_smp_ready;
   reg [3:0] s_smp_channel;
   reg [SMP_W-1:0] s_smp_data;
-  reg s_cfg_valid;
-  wire s_cfg_ready;
-  reg [3:0] s_cfg_channel;
-  reg s_cfg_enable;
-  reg [PHASE_W-1:0] s_cfg_bit_rate;
-  reg [4:0] s_cfg_carrier_kp;
-  reg [4:0] s_cfg_carrier_ki;
-  reg [4:0] s_cfg_bit_kp;
-  reg [4:0] s_cfg_bit_ki;
-  reg [4:0] s_cfg_carrier_kf;
-  reg [31:0] s_cfg_sync_word;
-  reg [15:0] s_cfg_frame_len;
+  `include "tb_cfg_port.svh"
   wire m_frm_valid;
   reg m_frm_ready;
   wire [3:0] m_frm_channel;
@@ -52,6 +43,8 @@ module tb_ctrl_bind;
   wire [7:0] m_sts_agc_gain;
   wire m_sts_carrier_lock;
   wire [7:0] m_sts_dropped;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_demod #(
       .CHANNELS(CHANNELS),
@@ -102,7 +95,6 @@ module tb_ctrl_bind;
   integer error_count;
   integer cycle_count;
   integer seed;
-  reg [31:0] rng_state;
   reg running;
   integer burst_left;
   reg [3:0] burst_channel;
@@ -117,48 +109,19 @@ module tb_ctrl_bind;
   integer stall_cycles;
   integer resets_in_operation;
 
-  function automatic [31:0] rand32(input integer unused);
-    reg [31:0] value;
-    begin
-      value = rng_state;
-      value = value ^ (value << 13);
-      value = value ^ (value >> 17);
-      value = value ^ (value << 5);
-      rng_state = value;
-      rand32 = value;
-    end
-  endfunction
+  `include "tb_report.svh"
+  `include "tb_random.svh"
 
-  function automatic integer rand_below(input integer limit);
-    reg [31:0] value;
-    begin
-      value = rand32(0);
-      rand_below = value % limit;
-    end
-  endfunction
-
-  task automatic report_error(input [8*96-1:0] what);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= 20) $display("ERROR tb_ctrl_bind cycle %0d: %0s", cycle_count, what);
-    end
+  task automatic report_error(input string what);
+    report_failure($sformatf("ERROR tb_ctrl_bind cycle %0d: %0s", cycle_count, what));
   endtask
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   // Handshakes and the port-level err_input check: a bad sample or rejected cfg write
   // raises err_input within ERR_LATENCY cycles when no err_clear intervenes
   always @(posedge clk) begin
     cycle_count = cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_ctrl_bind: cycle watchdog at %0d cycles", cycle_count);
-      $fatal(1);
-    end
-    smp_fired = s_smp_valid && s_smp_ready;
-    cfg_fired = s_cfg_valid && s_cfg_ready;
+    smp_fired   = s_smp_valid && s_smp_ready;
+    cfg_fired   = s_cfg_valid && s_cfg_ready;
     if (rst) begin
       err_due = 0;
     end else if (running) begin
@@ -250,12 +213,8 @@ module tb_ctrl_bind;
   integer reset_index;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      $display("FAIL tb_ctrl_bind: no +seed given");
-      $fatal(1);
-    end
-    rng_state = seed ^ 32'h68e31da4;
-    if (rng_state == 0) rng_state = 32'h1;
+    read_seed(seed);
+    seed_random(seed ^ 32'h68e31da4);
     error_count = 0;
     cycle_count = 0;
     running = 1'b0;
@@ -263,17 +222,7 @@ module tb_ctrl_bind;
     s_smp_valid = 1'b0;
     s_smp_channel = 4'd0;
     s_smp_data = {SMP_W{1'b0}};
-    s_cfg_valid = 1'b0;
-    s_cfg_channel = 4'd0;
-    s_cfg_enable = 1'b0;
-    s_cfg_bit_rate = {PHASE_W{1'b0}};
-    s_cfg_carrier_kp = 5'd0;
-    s_cfg_carrier_ki = 5'd0;
-    s_cfg_carrier_kf = 5'd0;
-    s_cfg_bit_kp = 5'd0;
-    s_cfg_bit_ki = 5'd0;
-    s_cfg_sync_word = 32'd0;
-    s_cfg_frame_len = 16'd0;
+    cfg_port_idle();
     m_frm_ready = 1'b1;
     err_clear = 1'b0;
     err_due = 0;
@@ -309,13 +258,7 @@ module tb_ctrl_bind;
     if (bad_samples == 0 || bad_cfgs == 0 || err_clears == 0 || stall_cycles == 0) begin
       report_error("an event class was never exercised");
     end
-    if (error_count == 0) begin
-      $display("PASS tb_ctrl_bind seed=%0d", seed);
-      $finish;
-    end else begin
-      $display("FAIL tb_ctrl_bind seed=%0d: %0d errors", seed, error_count);
-      $fatal(1);
-    end
+    finish_test($sformatf("seed=%0d", seed));
   end
 
 endmodule

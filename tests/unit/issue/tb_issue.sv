@@ -8,6 +8,7 @@ module tb_issue;
   parameter integer CHANNELS = 8;
   parameter integer SMP_W = 12;
 
+  localparam BENCH_NAME = "tb_issue";
   localparam integer PIPE_DEPTH = 9;
   localparam integer HAZARD_DEPTH = 6;
   localparam integer MUX_SLOTS = 16;
@@ -24,7 +25,7 @@ module tb_issue;
   localparam [2:0] MODE_RANDOM = 3'd3;
   localparam [2:0] MODE_SCRIPT = 3'd4;
 
-  reg clk;
+  wire clk;
   reg rst;
 
   reg s_smp_valid;
@@ -55,6 +56,8 @@ module tb_issue;
   wire [8:0] stage_valid;
   wire [9*4-1:0] stage_channel;
 
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
+
   usher_issue #(
       .CHANNELS(CHANNELS),
       .SMP_W   (SMP_W)
@@ -69,6 +72,7 @@ module tb_issue;
       .restart_flags    (restart_flags_reg),
       .cfg_hold         (cfg_hold_reg),
       .cfg_hold_channel (cfg_hold_channel_reg),
+      .cfg_hold_enable  (cfg_hold_enable_reg),
       .cfg_accepted     (cfg_accepted),
       .cfg_apply_allowed(cfg_apply_allowed),
       .issue_valid      (issue_valid),
@@ -85,7 +89,6 @@ module tb_issue;
   // ---------------------------------------------------------------------------------
   integer error_count;
   integer cycle_count;
-  reg [31:0] rng_state;
   reg [2:0] mode;
   integer mux_slot;
   integer round_robin_size;
@@ -143,46 +146,17 @@ module tb_issue;
   integer applies;
   integer apply_blocked_cycles;
   integer same_cycle_orders;
+  integer apply_cycle_passes;
   integer resets_in_operation;
 
-  task automatic report_error(input [8*96-1:0] what);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS) begin
-        $display("ERROR tb_issue CHANNELS=%0d cycle %0d: %0s", CHANNELS, cycle_count, what);
-      end
-    end
+  `include "tb_report.svh"
+  `include "tb_random.svh"
+  `include "tb_cycles.svh"
+
+  task automatic report_error(input string what);
+    report_failure($sformatf(
+                   "ERROR tb_issue CHANNELS=%0d cycle %0d: %0s", CHANNELS, cycle_count, what));
   endtask
-
-  // xorshift32: the same sequence in every simulator
-  function automatic [31:0] rand32(input integer unused);
-    reg [31:0] value;
-    begin
-      value = rng_state;
-      value = value ^ (value << 13);
-      value = value ^ (value >> 17);
-      value = value ^ (value << 5);
-      rng_state = value;
-      rand32 = value;
-    end
-  endfunction
-
-  function automatic integer rand_below(input integer limit);
-    reg [31:0] value;
-    begin
-      value = rand32(0);
-      rand_below = value % limit;
-    end
-  endfunction
-
-  // ---------------------------------------------------------------------------------
-  // Clock and watchdog
-  // ---------------------------------------------------------------------------------
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
 
   // ---------------------------------------------------------------------------------
   // Configuration store stand-in: one-entry hold, apply when allowed, restart flags
@@ -351,13 +325,12 @@ module tb_issue;
     reg [SMP_W-1:0] next_data;
     reg next_restart;
     reg [3:0] head_channel;
+    reg head_behind_cfg;
+    reg head_with_apply;
+    reg head_enabled;
     cycle_count = cycle_count + 1;
-    if (cycle_count > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_issue CHANNELS=%0d: cycle watchdog at %0d cycles", CHANNELS, cycle_count);
-      $fatal(1);
-    end
-    smp_fired = s_smp_valid && s_smp_ready;
-    cfg_fired = cfg_accepted;
+    smp_fired   = s_smp_valid && s_smp_ready;
+    cfg_fired   = cfg_accepted;
     if (rst) begin
       model_live = 1'b1;
       skid_count = 0;
@@ -408,6 +381,7 @@ module tb_issue;
         end
       end
       // cfg apply condition (Configuration): channel empty in P1..P9, before-count zero
+      exp_allowed = 1'b0;
       if (cfg_hold_reg) begin
         before_count = 0;
         for (entry = 0; entry < skid_count; entry = entry + 1) begin
@@ -436,19 +410,30 @@ module tb_issue;
         if (head_channel >= CHANNELS) begin
           report_error("sample of a bad channel reached the skid head");
           skid_pop;
-        end else if (cfg_hold_reg && cfg_hold_channel_reg == head_channel && skid_after_cfg[0]) begin
-          cfg_waits = cfg_waits + 1;
-        end else if (!channel_enable_reg[head_channel]) begin
-          disabled_drops = disabled_drops + 1;
-          skid_pop;
-        end else if (occupied(head_channel, HAZARD_DEPTH)) begin
-          hazard_waits = hazard_waits + 1;
         end else begin
-          next_valid = 1'b1;
-          next_channel = head_channel;
-          next_data = skid_data[0];
-          next_restart = restart_flags_reg[head_channel];
-          skid_pop;
+          // Rule 1: behind the held write of its channel the head waits, unless the write
+          // applies now; then it goes on with the written enable and restart set
+          head_behind_cfg = cfg_hold_reg && cfg_hold_channel_reg == head_channel &&
+              skid_after_cfg[0];
+          head_with_apply = head_behind_cfg && exp_allowed;
+          head_enabled = head_with_apply ? cfg_hold_enable_reg : channel_enable_reg[head_channel];
+          if (head_with_apply) begin
+            apply_cycle_passes = apply_cycle_passes + 1;
+          end
+          if (head_behind_cfg && !head_with_apply) begin
+            cfg_waits = cfg_waits + 1;
+          end else if (!head_enabled) begin
+            disabled_drops = disabled_drops + 1;
+            skid_pop;
+          end else if (occupied(head_channel, HAZARD_DEPTH)) begin
+            hazard_waits = hazard_waits + 1;
+          end else begin
+            next_valid = 1'b1;
+            next_channel = head_channel;
+            next_data = skid_data[0];
+            next_restart = head_with_apply || restart_flags_reg[head_channel];
+            skid_pop;
+          end
         end
       end
       // Entries present at a cfg handshake are before it; the one taken now is after it
@@ -516,24 +501,6 @@ module tb_issue;
   // ---------------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------------
-  task automatic wait_cycles(input integer count);
-    integer index;
-    begin
-      for (index = 0; index < count; index = index + 1) begin
-        @(negedge clk);
-      end
-    end
-  endtask
-
-  task automatic apply_reset(input integer length);
-    begin
-      @(negedge clk);
-      rst = 1'b1;
-      wait_cycles(length);
-      rst = 1'b0;
-    end
-  endtask
-
   task automatic preset_enables(input [CHANNELS-1:0] mask);
     begin
       @(negedge clk);
@@ -590,22 +557,24 @@ module tb_issue;
   reg [8*16-1:0] case_name;
   integer stalls_before;
   integer count_before;
+  integer passes_before;
   integer reset_index;
   reg [3:0] other_channel;
 
+  // The verdict line's summary of the run
+  function automatic string run_summary();
+    run_summary = $sformatf("CHANNELS=%0d seed=%0d case=%0s", CHANNELS, seed, case_name);
+  endfunction
+
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      $display("FAIL tb_issue CHANNELS=%0d: no +seed given", CHANNELS);
-      $fatal(1);
-    end
+    read_seed(seed);
     if (!$value$plusargs("case=%s", case_name)) begin
       case_name = "main";
     end
     strict_reset_ready = (case_name == "reset_ready");
     reset_ready_errors = 0;
-    first_after_reset = 1'b0;
-    rng_state = seed ^ 32'h5bd1e995;
-    if (rng_state == 0) rng_state = 32'h1;
+    first_after_reset  = 1'b0;
+    seed_random(seed ^ 32'h5bd1e995);
     error_count = 0;
     cycle_count = 0;
     model_live = 1'b0;
@@ -646,6 +615,7 @@ module tb_issue;
     applies = 0;
     apply_blocked_cycles = 0;
     same_cycle_orders = 0;
+    apply_cycle_passes = 0;
     resets_in_operation = 0;
 
     // Leave the random initial state through reset
@@ -676,7 +646,7 @@ module tb_issue;
       drain;
       $display("FIGURE issue_reset_ready channels=%0d resets=5 first_cycle_ready_low=%0d",
                CHANNELS, reset_ready_errors);
-      finish_test;
+      finish_test(run_summary());
     end
 
     // Steady 16-slot multiplexer, one sample per clock: never a stall
@@ -728,18 +698,32 @@ module tb_issue;
     // Directed cfg ordering on channel 0, with another channel flowing past when possible
     other_channel = (CHANNELS > 1) ? 4'd1 : 4'd0;
     count_before  = cfg_waits;
+    passes_before = apply_cycle_passes;
     script_add(0, 4'd0, 1'b1, 1'b0, 1'b0);  // before the cfg
     script_add(0, 4'd0, 1'b1, 1'b1, 1'b1);  // same cycle as the handshake: after it
     script_add(0, other_channel, 1'b1, 1'b0, 1'b0);
     script_add(0, 4'd0, 1'b1, 1'b0, 1'b0);  // later: after it
     script_add(30, 4'd0, 1'b0, 1'b1, 1'b0);  // disable channel 0
     script_add(20, 4'd0, 1'b1, 1'b0, 1'b0);  // dropped silently
-    script_add(3, 4'd0, 1'b1, 1'b1, 1'b1);  // enable with a sample in the same cycle
+    // Enable with a sample in the same cycle, channel 0 idle: the write applies in the next
+    // cycle and that sample goes on in it, enabled and with restart (Issue stage, rule 1)
+    script_add(3, 4'd0, 1'b1, 1'b1, 1'b1);
     script_add(0, 4'd0, 1'b1, 1'b0, 1'b0);
+    script_add(0, other_channel, 1'b1, 1'b0, 1'b0);
+    // The same with a disable: the sample goes on with enable 0 and is dropped
+    script_add(30, 4'd0, 1'b1, 1'b1, 1'b0);
     script_add(0, other_channel, 1'b1, 1'b0, 1'b0);
     run_script;
     if (cfg_waits == count_before) begin
       report_error("directed cfg ordering never held a sample");
+    end
+    // Three heads go on in an apply cycle: the one that waited behind the first write (it
+    // goes on when that write applies), and one each behind the enable and the disable
+    if (apply_cycle_passes - passes_before != 3) begin
+      report_error($sformatf(
+                   "directed cfg ordering: %0d heads went on in an apply cycle, not 3",
+                   apply_cycle_passes - passes_before
+                   ));
     end
 
     // Random traffic: idle gaps, bursts of one channel, bad channels, cfg writes
@@ -767,32 +751,20 @@ module tb_issue;
     drain;
 
     $display(
-        "FIGURE issue_coverage channels=%0d accepted=%0d issued=%0d hazard_waits=%0d cfg_waits=%0d bad_drops=%0d disabled_drops=%0d restart_issues=%0d applies=%0d apply_blocked_cycles=%0d same_cycle_orders=%0d resets=%0d",
+        "FIGURE issue_coverage channels=%0d accepted=%0d issued=%0d hazard_waits=%0d cfg_waits=%0d bad_drops=%0d disabled_drops=%0d restart_issues=%0d applies=%0d apply_blocked_cycles=%0d same_cycle_orders=%0d apply_cycle_passes=%0d resets=%0d",
         CHANNELS, accepted_samples, issued_samples, hazard_waits, cfg_waits, bad_drops,
         disabled_drops, restart_issues, applies, apply_blocked_cycles, same_cycle_orders,
-        resets_in_operation);
+        apply_cycle_passes, resets_in_operation);
     if (hazard_waits == 0 || cfg_waits == 0 || disabled_drops == 0 || restart_issues == 0
-        || applies == 0 || apply_blocked_cycles == 0 || same_cycle_orders == 0) begin
+        || applies == 0 || apply_blocked_cycles == 0 || same_cycle_orders == 0
+        || apply_cycle_passes == 0) begin
       report_error("a rule of the issue stage was never exercised");
     end
     if (CHANNELS < 16 && bad_drops == 0) begin
       report_error("no sample of a bad channel was exercised");
     end
 
-    finish_test;
+    finish_test(run_summary());
   end
-
-  task automatic finish_test;
-    begin
-      if (error_count == 0) begin
-        $display("PASS tb_issue CHANNELS=%0d seed=%0d case=%0s", CHANNELS, seed, case_name);
-        $finish;
-      end else begin
-        $display("FAIL tb_issue CHANNELS=%0d seed=%0d case=%0s: %0d errors", CHANNELS, seed,
-                 case_name, error_count);
-        $fatal(1);
-      end
-    end
-  endtask
 
 endmodule

@@ -1,44 +1,56 @@
-# Vectors for tb_mixer from the receiver model: sample and DCO extremes, exact rounding
-# ties of both products, then uniform random inputs.
+# Vectors for tb_mixer from the receiver model: sample and DCO extremes, the corner of the
+# one-LSB limit (x = -2^(SMP_W-1) with |dco| near 2047), exact rounding ties of both
+# products, then uniform random inputs. Every vector is also checked against the
+# specification's formula (Mixer) in exact rational arithmetic.
 # Usage: gen_mixer.py OUT [SMP_W=n]
+import math
 import os
 import random
 import sys
+from fractions import Fraction
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
-import usher_model as model  # noqa: E402
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "common"))
+from unit_vectors import load_seed, model, parameters, write_vectors  # noqa: E402
 
 RANDOM_VECTORS = 6000
 TIE_VECTORS = 2000
+# DCO values at the limit corner: x * dco / 2^11 rounds to +2^(SMP_W-1) from |dco| >= 2040
+# at SMP_W = 8 and only at 2047 at SMP_W = 11, so both sides of that edge are here
+CORNER_DCOS = (-2047, -2046, -2044, -2040, -2039, 2039, 2040, 2044, 2046, 2047)
 
 
-def load_seed(name):
-    with open(os.path.join(HERE, "..", "..", "cases", "dp_seeds.txt")) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if fields and fields[0] == name:
-                return int(fields[1])
-    sys.exit("gen_mixer: no seed named %s" % name)
+def spec_mix(product, smp_w):
+    """Section 5.2 as written: min(floor(product / 2^11 + 1/2), 2^(SMP_W-1) - 1)."""
+    return min(math.floor(Fraction(product, 1 << 11) + Fraction(1, 2)), (1 << (smp_w - 1)) - 1)
 
 
 def main():
-    params = dict(SMP_W=12)
-    params.update({key: int(value) for key, value in (arg.split("=") for arg in sys.argv[2:])})
+    params = parameters(SMP_W=12)
     smp_w = params["SMP_W"]
     rng = random.Random(load_seed("mixer"))
     tie_rng = random.Random(load_seed("mixer-ties"))
     low, high = -(1 << (smp_w - 1)), (1 << (smp_w - 1)) - 1
     dco_max = model.DCO_AMPLITUDE
     lines = []
-    goals = dict(tie=False, extreme_product=False)
+    goals = dict(tie=False, extreme_product=False, corner=False)
+    if smp_w < 12:
+        # Below the default width the limit must act on both arms (Mixer)
+        goals.update(limit_i=False, limit_q=False)
 
     def add(tag, sample, dco_sin, dco_cos):
-        mix_i, mix_q = model.mixer(sample, dco_sin, dco_cos)
+        mix_i, mix_q = model.mixer(sample, dco_sin, dco_cos, smp_w)
+        if (mix_i, mix_q) != (spec_mix(sample * dco_cos, smp_w), spec_mix(-(sample * dco_sin), smp_w)):
+            sys.exit("gen_mixer: model differs from the specification at %d %d %d" % (sample, dco_sin, dco_cos))
         if not (model.fits_signed(mix_i, smp_w) and model.fits_signed(mix_q, smp_w)):
             sys.exit("gen_mixer: model result outside SMP_W for %d %d %d" % (sample, dco_sin, dco_cos))
         goals["tie"] |= tag == "tie"
+        goals["corner"] |= tag == "corner"
         goals["extreme_product"] |= sample == low and dco_cos == -dco_max
+        unlimited_i = (sample * dco_cos + model.MIX_ROUND) >> model.MIX_SHIFT
+        unlimited_q = (-(sample * dco_sin) + model.MIX_ROUND) >> model.MIX_SHIFT
+        if "limit_i" in goals:
+            goals["limit_i"] |= unlimited_i > high
+            goals["limit_q"] |= unlimited_q > high
         lines.append("%s %d %d %d %d %d" % (tag, sample, dco_sin, dco_cos, mix_i, mix_q))
 
     # Extremes: every pair of extreme sample and extreme DCO values.
@@ -48,6 +60,12 @@ def main():
         for dco_sin in dcos:
             for dco_cos in dcos:
                 add("extreme", sample, dco_sin, dco_cos)
+
+    # Limit corner: every pair of corner DCO values at the two lowest samples
+    for sample in (low, low + 1):
+        for dco_sin in CORNER_DCOS:
+            for dco_cos in CORNER_DCOS:
+                add("corner", sample, dco_sin, dco_cos)
 
     # Rounding ties: products that are an odd multiple of 1024, for both arms at once.
     lowest_k = max(0, model.MIX_SHIFT - 1 - (smp_w - 2))
@@ -70,11 +88,7 @@ def main():
     for _ in range(RANDOM_VECTORS):
         add("random", rng.randint(low, high), rng.randint(-dco_max, dco_max), rng.randint(-dco_max, dco_max))
 
-    missed = [name for name, hit in goals.items() if not hit]
-    if missed:
-        sys.exit("%s: directed vectors miss their goals: %s" % (os.path.basename(__file__), ", ".join(missed)))
-    with open(sys.argv[1], "w") as handle:
-        handle.write("\n".join(lines) + "\nEND %d\n" % len(lines))
+    write_vectors(lines, goals)
 
 
 if __name__ == "__main__":

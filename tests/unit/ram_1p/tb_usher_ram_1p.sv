@@ -9,17 +9,20 @@ module tb_usher_ram_1p;
   parameter WIDTH = 16;
   parameter SEED = 1;
 
+  localparam BENCH_NAME = "tb_usher_ram_1p";
   localparam ADDR_W = $clog2(DEPTH);
   localparam RANDOM_CYCLES = 40000;
   localparam WATCHDOG_CYCLES = RANDOM_CYCLES + 4 * DEPTH + 10000;
   localparam MAX_REPORTS = 20;
 
-  reg clk;
+  wire clk;
   reg enable;
   reg write_enable;
   reg [ADDR_W-1:0] address;
   reg [WIDTH-1:0] write_data;
   wire [WIDTH-1:0] read_data;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_ram_1p #(
       .DEPTH(DEPTH),
@@ -48,16 +51,7 @@ module tb_usher_ram_1p;
   integer write_count;
   integer idle_count;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin : watchdog
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $display("FAIL tb_usher_ram_1p: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
+  `include "tb_report.svh"
 
   // Reference update at the clock edge, from the inputs the bench holds over the edge
   always @(posedge clk) begin
@@ -78,13 +72,13 @@ module tb_usher_ram_1p;
     begin
       if (expected_known) begin
         check_count = check_count + 1;
-        if (read_data !== expected_read_data) begin
-          error_count = error_count + 1;
-          if (error_count <= MAX_REPORTS) begin
-            $display("FAIL tb_usher_ram_1p: read data %h, expected %h (cycle %0d)", read_data,
-                     expected_read_data, cycle_count);
-          end
-        end
+        if (read_data !== expected_read_data)
+          report_failure($sformatf(
+                         "FAIL tb_usher_ram_1p: read data %h, expected %h (cycle %0d)",
+                         read_data,
+                         expected_read_data,
+                         cycle_count
+                         ));
       end
     end
   endtask
@@ -104,13 +98,11 @@ module tb_usher_ram_1p;
       else if (port_enable) read_count = read_count + 1;
       else idle_count = idle_count + 1;
       #1;
-      if (read_data !== data_before) begin
-        error_count = error_count + 1;
-        if (error_count <= MAX_REPORTS) begin
-          $display("FAIL tb_usher_ram_1p: read data followed the inputs between edges (cycle %0d)",
-                   cycle_count);
-        end
-      end
+      if (read_data !== data_before)
+        report_failure($sformatf(
+                       "FAIL tb_usher_ram_1p: read data followed the inputs between edges (cycle %0d)",
+                       cycle_count
+                       ));
     end
   endtask
 
@@ -252,15 +244,16 @@ module tb_usher_ram_1p;
       error_count = error_count + 1;
       $display("FAIL tb_usher_ram_1p: only %0d read checks", check_count);
     end
-    if (error_count == 0) begin
-      $display(
-          "PASS tb_usher_ram_1p DEPTH=%0d WIDTH=%0d (%0d writes, %0d reads, %0d idle, %0d checks, seed %0d)",
-          DEPTH, WIDTH, write_count, read_count, idle_count, check_count, SEED);
-      $finish;
-    end else begin
-      $display("FAIL tb_usher_ram_1p DEPTH=%0d WIDTH=%0d: %0d errors", DEPTH, WIDTH, error_count);
-      $fatal(1);
-    end
+    finish_test($sformatf(
+                "DEPTH=%0d WIDTH=%0d (%0d writes, %0d reads, %0d idle, %0d checks, seed %0d)",
+                DEPTH,
+                WIDTH,
+                write_count,
+                read_count,
+                idle_count,
+                check_count,
+                SEED
+                ));
   end
 
 endmodule

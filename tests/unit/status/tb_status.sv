@@ -6,6 +6,7 @@
 `timescale 1ns / 1ps
 module tb_status;
 
+  localparam BENCH_NAME = "tb_status";
   localparam integer STS_DEPTH = 4;
   localparam integer STS_DROP_MAX = 255;
   localparam integer RECORD_W = 26;
@@ -14,7 +15,7 @@ module tb_status;
   localparam integer MAX_REPORTS = 20;
   localparam integer DRAIN_CYCLES = 24;
 
-  reg clk;
+  wire clk;
   reg rst;
   reg record_valid;
   reg [3:0] record_channel;
@@ -34,6 +35,8 @@ module tb_status;
   wire [7:0] m_sts_agc_gain;
   wire m_sts_carrier_lock;
   wire [7:0] m_sts_dropped;
+
+  tb_clock #(.WATCHDOG_CYCLES(WATCHDOG_CYCLES)) u_clock (.clk(clk));
 
   usher_status dut (
       .clk                (clk),
@@ -69,45 +72,15 @@ module tb_status;
   };
 
   integer error_count;
-  integer cycle_count;
-  reg [31:0] rng_state;
+  integer cycle_count;  // bench cycles (calls of the cycle task)
   reg [8*24-1:0] phase_name;
 
-  task automatic fail(input [8*72-1:0] what, input integer value_a, input integer value_b);
-    begin
-      error_count = error_count + 1;
-      if (error_count <= MAX_REPORTS)
-        $display(
-            "FAIL tb_status: %0s (%0d, %0d) in phase %0s, cycle %0d",
-            what,
-            value_a,
-            value_b,
-            phase_name,
-            cycle_count
-        );
-    end
+  `include "tb_report.svh"
+  `include "tb_random.svh"
+
+  task automatic fail(input string what, input integer value_a, input integer value_b);
+    report_phase_failure(what, value_a, value_b, phase_name, cycle_count);
   endtask
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin : watchdog
-    cycle_count = 0;
-    wait (cycle_count >= WATCHDOG_CYCLES);
-    $display("FAIL tb_status: watchdog after %0d cycles", WATCHDOG_CYCLES);
-    $fatal(1);
-  end
-
-  function automatic [31:0] rand32(input integer unused);
-    begin
-      rng_state = rng_state ^ (rng_state << 13);
-      rng_state = rng_state ^ (rng_state >> 17);
-      rng_state = rng_state ^ (rng_state << 5);
-      rand32 = rng_state;
-    end
-  endfunction
 
   // ---------------------------------------------------------------- reference
   // Records since the last reset, in arrival order, with the number of m_sts transfers
@@ -223,8 +196,7 @@ module tb_status;
           input_transfers_before[input_count] = delivered_count - ((m_sts_valid && ready) ? 1 : 0);
           input_count = input_count + 1;
           if (input_count >= RECORDS) begin
-            $display("FAIL tb_status: bench record list overflow");
-            $fatal(1);
+            fatal_failure("bench record list overflow");
           end
         end
       end
@@ -273,6 +245,7 @@ module tb_status;
 
   initial begin
     error_count = 0;
+    cycle_count = 0;
     total_delivered = 0;
     total_dropped = 0;
     resets_done = 0;
@@ -285,12 +258,8 @@ module tb_status;
     held_valid = 1'b0;
     after_reset = 1'b0;
     phase_name = "reset";
-    if (!$value$plusargs("seed=%d", seed)) begin
-      $display("FAIL tb_status: no +seed=N");
-      $fatal(1);
-    end
-    rng_state = seed;
-    if (rng_state == 0) rng_state = 1;
+    read_seed(seed);
+    seed_random(seed);
     rst = 1'b1;
     record_valid = 1'b0;
     m_sts_ready = 1'b0;
@@ -346,13 +315,7 @@ module tb_status;
       fail("too little traffic", total_delivered, stall_cycles);
     $display("tb_status: %0d records delivered, %0d dropped, %0d stall cycles, %0d resets",
              total_delivered, total_dropped, stall_cycles, resets_done);
-    if (error_count == 0) begin
-      $display("PASS tb_status seed %0d (%0d cycles)", seed, cycle_count);
-      $finish;
-    end else begin
-      $display("FAIL tb_status: %0d errors", error_count);
-      $fatal(1);
-    end
+    finish_test($sformatf("seed %0d (%0d cycles)", seed, cycle_count));
   end
 
 endmodule
