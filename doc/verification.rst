@@ -68,7 +68,9 @@ tests/model/usher_stim.py  scenario to record stream, model input, truth and plu
                            result to expected.txt
 tests/model/usher_tx.py    transmitter and channel: frame formatter, Fletcher-32, NRZ-L BPSK
                            on 1 MHz at 5 MS/s, carrier offset and phase, bit-clock offset and
-                           drift, random timing phase, AWGN, 12-bit quantization
+                           drift, random timing phase, AWGN, 12-bit quantization, line
+                           errors in chosen words after the formatter, sync-word errors,
+                           180 degree carrier phase steps
 tests/top/top.mk           builds and registers the tests
 tests/checkers/\*.sv       SVA checkers and their bind files, written with the units; every
                            file there is compiled into the Verilator builds of tb_top
@@ -90,6 +92,12 @@ ADC-multiplexer BFM (``tb_smp_mux_bfm``)
    the samples, hands the write to the config BFM and resumes after its handshake, so the
    write sits exactly between the samples around it in the file; a reset record holds
    rst high for its cycles (one idle cycle follows); an err_clear record holds err_clear.
+   Records marked beside the stream take no stream cycle: a cfg write so marked goes to
+   the config BFM while the samples go on, and the BFM fails the run unless exactly one
+   sample was taken between the record and the handshake (the stimulus writer puts the
+   record one stream cycle before its place, since the config BFM takes the handshake two
+   edges after the record is read); an err_clear so marked holds the pin while the
+   samples go on. So a steady multiplexer keeps a sample in every cycle through them.
    The multiplexer order is made by the stimulus writer: ``steady`` (channel c in slot c
    of every 16-cycle frame, or of ``slots`` cycles, the other slots idle: the real
    multiplexer), ``rounds`` (every round of CHANNELS cycles carries one sample of each
@@ -138,6 +146,27 @@ Protocol monitor (``tb_protocol_monitor``)
    used in scenarios whose cfg writes all precede the samples; a cfg handshake after the
    first sample ends the check with a NOTE line. The cycles checked and the mismatches
    are in ``FIGURE smp_ready``.
+
+   Ready through cfg writes (``+ready_check_through_cfg=1``, with ``+hazard_check=1``):
+   the same reference also holds cfg writes as the specification's Issue stage and
+   Configuration sections do, and the check goes on through every write (5.2). It has a
+   one-entry holding register loaded at each handshake of a channel below CHANNELS with
+   the write's checked enable (its own check of frame length, bit-rate word and sync
+   word, written from the specification); the held write applies in the first cycle in
+   which its channel had no sample issued within the last nine edges (P1 .. P9) and no
+   skid entry taken before the handshake is left (the before-count); a head of the held
+   channel taken with or after the handshake waits, unless the write applies in that
+   cycle, and then goes on with the written enable; a disabled channel's head leaves the
+   skid without issuing, and a disabled channel's sample is not taken into the skid unless
+   a write is held or being taken. So s_smp_ready low is accepted only where the hazard
+   rule explains it (a sample of the head's channel in P1 .. P6, or the skid full behind
+   such a head) or a head waits for its channel's held write. s_cfg_ready must equal
+   "holding register empty after the edge" in every cycle checked. ``FIGURE
+   ready_through_cfg cfg_writes_checked= head_in_apply_cycle= cfg_ready_mismatches=``;
+   ``head_in_apply_cycle`` counts the heads that went on in the cycle their write applied
+   (the reference's count, from the specification, not the design's), and
+   ``+cfg_head_apply_min=n`` fails a run with fewer, so a scenario written to reach that
+   case fails if it stops reaching it.
 Cycle watchdog (``tb_top``)
    Fails the run when the cycle count reaches ``+watchdog_cycles`` (each scenario sets it,
    about twice its expected length).
@@ -169,18 +198,33 @@ channels[]                 ``channel``, ``bit_rate`` (bit/s), ``frame_words`` (N
                            ``inverted``, ``sync_in_payload_every`` (the sync word at a
                            random bit offset in the payload of every n-th frame),
                            ``sync_complement_in_payload`` (then the word in the first half
-                           and its complement in the second half); cfg overrides
+                           and its complement in the second half), ``corrupt_words``
+                           ([frame index, word index, XOR mask] entries: line errors after
+                           the formatter in word 0 .. N - 1 (data), N (sum2) or N + 1
+                           (sum1) of that transmitted frame; the truth keeps the formatted
+                           frame), ``corrupt_sync`` ([frame index, XOR mask] entries, the
+                           mask 32 bits, hex string or integer, bit 31 the first on the
+                           line: errors in that frame's sync word), ``phase_flips``
+                           ([frame index, bit] entries, bit 0 the first bit of that frame's
+                           sync word: the carrier turns by 180 degrees where that line bit
+                           starts, so the bits from there on arrive complemented, as after a
+                           Costas cycle slip); cfg overrides
                            ``loop_shifts`` (carrier_kp, carrier_ki, bit_kp, bit_ki),
                            ``carrier_kf``, ``bit_rate_word``, ``cfg_frame_len``,
                            ``configure`` (false: no cfg write), ``enable_at_ms``;
                            ``segments`` (below)
-events[]                   ``type`` cfg (``channel``, ``enable``, ``settings``), reset
-                           (``cycles``, ``reconfigure``: cfg writes of all channels follow),
-                           err_clear (``cycles``), drain (``cycles``); each at ``at_ms``
+events[]                   ``type`` cfg (``channel``, ``enable``, ``settings``, ``slot``:
+                           steady multiplexer only, the write is taken in the cycle of that
+                           slot of the multiplexer frame, after the samples of the slots
+                           before it), reset (``cycles``, ``reconfigure``: cfg writes of all
+                           channels follow), err_clear (``cycles``), drain (``cycles``);
+                           each at ``at_ms``
 block                      block parameters of the build, ``CHANNELS`` (default 8); the
                            model runs with them
 mux                        ``order`` steady, rounds, random or bursts; ``slots`` (steady),
-                           ``burst_max`` (bursts), ``gap_per_mille``, ``gap_max``
+                           ``burst_max`` (bursts), ``gap_per_mille``, ``gap_max``;
+                           ``beside`` (cfg writes and err_clear pulses after the first
+                           sample go beside the stream)
 drain_cycles               idle cycles after the last sample, before the end
 tb                         plusargs: ``sink_seed``, ``stall_per_mille``, ``long_stall_every``,
                            ``long_stall_cycles``, ``gap_seed``, ``gap_per_mille``,
@@ -190,7 +234,21 @@ tb                         plusargs: ``sink_seed``, ``stall_per_mille``, ``long_
                            ``sts_stall_per_mille``, ``sts_long_stall_every``,
                            ``sts_long_stall_cycles``, ``sts_stall_until``,
                            ``sts_drops_exact``, ``sts_check_falls_min``,
-                           ``bad_frames_max``, ``hazard_check``
+                           ``bad_frames_max``, ``hazard_check``, ``lock_falls``,
+                           ``relock_limit``, ``complemented_min``,
+                           ``ready_check_through_cfg``, ``cfg_head_apply_min``,
+                           ``lock_kept``, ``cfg_input_errors`` (gives ``+cfg_expect=``)
+model_expect               checks of the receiver model's result, made by ``usher_stim.py
+                           expect`` before any simulation, so that a stimulus that no
+                           longer provokes the events it was written for fails: entries of
+                           ``channel`` and ``records`` (a run of consecutive status records,
+                           each given by some of ``state``, ``sync_errors``, ``miss_count``
+                           and ``polarity_flip``, polarity different from the record before),
+                           ``good_after`` (at least that many frames with sum_ok high after
+                           the run), ``low_frames`` and ``complemented_low`` (exactly that
+                           many frames of the channel with sum_ok low, and of those, frames
+                           equal to the complement of a transmitted frame). A miss fails
+                           the expected-frames step, so the test has no status and fails
 =========================  ===============================================================
 
 Loop shifts, carrier_kf included, default to the specification's settings table (Loop
@@ -204,34 +262,39 @@ frame number ``after_frame`` (0 is the first) since the channel's previous cfg w
 that sample the line switches to a fresh transmitter run with the new keys and a cfg
 write of the new settings goes into the stimulus, so the block and the line change in
 step. ``burst_before`` n moves the channel's last n samples before the write to the end,
-back to back, so that the write is taken while they wait in the skid.
+back to back, so that the write is taken while they wait in the skid. ``slot`` (steady
+multiplexer) takes the write in the cycle of that slot; it must not exceed the channel
+number, so that the channel's sample at the line switch follows the write.
 
 Record stream. ``stim.bin`` (default, ``+stim_bin=``) is a sequence of big-endian 16-bit
 words: a header word has the record kind in bits 15:12 and a count in bits 11:0.
 
-=============  ===============================================================
-kind           record
-=============  ===============================================================
-0 SAMPLES n    n sample words follow: channel in bits 15:12, sample in 11:0
-1 IDLE n       n empty cycles (1 .. 4095)
-2 WAIT         two words follow: a 32-bit cycle count, high half first
-3 CFG          12 words follow: channel, enable, bit_rate high, bit_rate low,
-               carrier_kp, carrier_ki, bit_kp, bit_ki, carrier_kf, sync_word high,
-               sync_word low, frame_len
-4 RESET n      rst high for n cycles
-5 ERR_CLEAR n  err_clear high for n cycles
-15 END         end of the stimulus
-=============  ===============================================================
+======================  ===============================================================
+kind                    record
+======================  ===============================================================
+0 SAMPLES n             n sample words follow: channel in bits 15:12, sample in 11:0
+1 IDLE n                n empty cycles (1 .. 4095)
+2 WAIT                  two words follow: a 32-bit cycle count, high half first
+3 CFG                   12 words follow: channel, enable, bit_rate high, bit_rate low,
+                        carrier_kp, carrier_ki, bit_kp, bit_ki, carrier_kf, sync_word high,
+                        sync_word low, frame_len; count 1: beside the stream
+4 RESET n               rst high for n cycles
+5 ERR_CLEAR n           err_clear high for n cycles
+6 ERR_CLEAR_BESIDE n    err_clear high for n cycles beside the stream
+15 END                  end of the stimulus
+======================  ===============================================================
 
 ``usher_stim.py stim SCENARIO OUT --text`` writes the same records as text, ``stim.txt``
 (``+stim=``), one per line: ``S ch data`` (hex), ``I n``, ``W n``,
-``C ch enable bit_rate kp ki kp ki kf sync_word frame_len`` (hex, decimal), ``R n``,
-``X n``, ``E``. The text form exists for stimulus edits and reading; the binary form is
+``C ch enable bit_rate kp ki kp ki kf sync_word frame_len`` (hex, decimal; ``O`` with
+the same fields beside the stream), ``R n``, ``X n``, ``Y n`` (beside the stream), ``E``. The text form exists for stimulus edits and reading; the binary form is
 what the tests use: the BFM reads it in blocks of 8192 words with one ``$fread`` each,
 where text costs a ``$fscanf`` call per record and field.
 
 Other files: ``truth.txt`` (``T ch index N words...``: every transmitted frame, payload
-and checksum words), ``expected.txt`` (``F ch sum_ok N words...`` frames,
+and checksum words), ``cfg_expect.txt`` (``C ch error action``: the receiver model's
+verdict on every cfg write in stimulus order, enable, disable, reject or drop, and 1
+where err_input must rise; ``E`` ends), ``expected.txt`` (``F ch sum_ok N words...`` frames,
 ``L ch sample_index`` LOCK events and ``S ch state sync_errors polarity miss_count
 agc_gain carrier_lock sample_index`` status records per channel in delivery order;
 ``R epoch`` starts the expectations after each reset; ``E`` ends), ``plusargs.txt``,
@@ -261,6 +324,21 @@ bit, and agc_code and carrier_lock as the same sample wrote them.
   the budget when a reset comes, fails. Printed per channel and epoch as
   ``FIGURE lock_time channel= rate= bit_periods= limit_bit_periods= ...``.
 * Flags: err_overrun and err_input must stay low unless the scenario expects them.
+* err_input against the model (``+cfg_expect=``, tb key ``cfg_input_errors``): each cfg
+  handshake must be the next write of ``cfg_expect.txt`` (same channel), and the
+  scoreboard's own check of the write (frame length, bit-rate word, sync word) must agree
+  with the model's verdict. A write the model drops or rejects must raise err_input
+  within 2 edges of its handshake, and err_input already high at such a write fails (its
+  flag could not be seen: the scenario clears the flag first); every rise of err_input
+  must follow such a write (so a scenario with this check has no bad sample channel).
+  ``FIGURE cfg_input_errors writes= expected_writes= rejected_by_model= flagged=``.
+* Lock kept (``+lock_kept=1``): a fall of lock[c] with no cfg write of channel c since
+  its last rise fails; each delivered frame, aligned to its nearest transmitted frame,
+  must be the transmitted frame after the channel's previous delivered one, except the
+  first frame after a relock that follows a cfg write of the channel (the write may drop
+  a frame in progress and the line may have moved on); a frame that aligns with no
+  transmitted frame fails. ``FIGURE lock_kept channel= locks= frames_in_sequence=
+  lock_at_end=``.
 * Reset in operation starts a new epoch: frames expected before it and not yet delivered
   are counted as lost at reset (a reset empties the buffers) and the next epoch's
   expectations start.
@@ -295,6 +373,19 @@ bit, and agc_code and carrier_lock as the same sample wrote them.
   CHECK (a SCAN record whose channel's previous record, since its last enabling cfg write
   or reset, was neither VERIFY nor LOCK). ``+bad_frames_max=n``: at most n frames
   delivered with sum_ok low.
+* Lock falls (``+lock_falls=1``, for scenarios without cfg writes or resets in operation):
+  every fall of lock[c] pairs with the model's LOCK-to-SCAN status record of channel c and
+  must come at its boundary sample, up to ``lock_tolerance`` samples later; a fall without
+  such a record, or such a record without a fall, fails. ``FIGURE lock_falls channel=
+  matched=``.
+* Relock: a rise of lock[c] after a fall outside reset and cfg writes prints ``FIGURE
+  relock_time channel= rate= bit_periods= limit_bit_periods=``, counted from the fall (the
+  boundary that ends the last missed sync word); with ``+relock_limit=1`` it must be within
+  256 bit periods plus three frames, and a channel whose lock fell and never rose fails.
+* Complemented frames: a frame delivered with sum_ok low that equals the complement of one
+  of the channel's transmitted frames (read with the polarity before a cycle slip) is
+  counted, ``FIGURE complemented_low channel= frames=`` and in all; such a frame marked
+  good fails the truth rule. ``+complemented_min=n``: at least n of them.
 
 5. Tests
 ========
@@ -362,6 +453,42 @@ top_one_channel        ``top_one_channel.json``, CHANNELS = 1 build: channel 0 a
                        dropped, then is ready from cycle 1,850,000 on, and the dropped counts
                        must add up to the missing records exactly. 40 ms, 2.9 million
                        cycles.
+top_max_length         ``top_max_length.json``, frames of MAXLEN words: 8 channels with
+                       N = 256, five at 64 kbit/s and three at 32 kbit/s, offsets up to
+                       +-200 Hz, one inverted, one other sync word, Eb/N0 12 dB, steady
+                       multiplexer of 8 slots. Channels 0, 3 and 7 (lead 800 bits) and 4, 5
+                       and 6 (32 kbit/s, lead 400 bits) start at the same point of their
+                       frame cycle, so their frames close within about a bit of each other;
+                       the sink stalls 30 % of the cycles plus 450,000 of every 1,100,000
+                       (shorter than a frame time, and not a divisor of the 2.6 million
+                       cycle frame time at 64 kbit/s), so 256-word frames of several
+                       channels wait in the frame buffer together; no err_overrun allowed.
+                       One bit flipped on the line in a frame after LOCK on channels 3
+                       (data word 128), 5 (data word 255) and 7 (sum1): those frames must
+                       come out with sum_ok low as the model says, and no other
+                       (``bad_frames_max`` 3). Frames, truth, status records one for one,
+                       no gap inside a frame, LOCK within 256 bit periods plus three frames
+                       (12,736 bit periods). 670 ms, so that each 32 kbit/s channel
+                       delivers three frames after LOCK; 600,000 drain cycles outlast a
+                       long stall; 27.4 million cycles.
+top_slip_and_misses    ``top_slip_and_misses.json``: cycle slips, sync-word errors,
+                       flywheel frames and MISS_LIMIT after LOCK (5.1). 8 channels at 64
+                       and 32 kbit/s, N = 8 and 16, Eb/N0 12 to 14 dB, steady multiplexer,
+                       10 % sink stalls, 66 ms, 5.3 million cycles. Frames, truth, status
+                       records one for one, lock rises and falls, relock time, LOCK time.
+top_cfg_full_rate      ``top_cfg_full_rate.json``, CHANNELS = 16 build, cfg writes in
+                       operation at full rate (5.2): 16 channels on a steady multiplexer of
+                       16 slots with a sample in every cycle, also through the writes and
+                       err_clear pulses (beside the stream), 8 at 64 and 8 at 32 kbit/s,
+                       N = 8, Eb/N0 12 dB, 10 % sink stalls; after LOCK a rate and length
+                       change, a rewrite, a disable and a re-enable, a rejected frame length
+                       and a rejected sync word (each followed by err_clear), four of the
+                       writes taken in the cycle of the written channel's own slot.
+                       s_smp_ready and s_cfg_ready against the issue stage's rules through
+                       every write (target: s_smp_ready never low), frames, truth and
+                       status records against the model, lock kept and frames consecutive
+                       on the channels not written, relock within the budget, err_input as
+                       the model says. 65 ms, 5.2 million cycles.
 =====================  ======================================================================
 
 Seeds are named in the scenario files: the transmitter and multiplexer seed (``seed``),
@@ -389,7 +516,154 @@ top_one_channel        s_smp_ready low in 732,001 cycles, 653,068 of them with a
 top_sync_in_payload    10 falls back to SCAN from CHECK on false candidates (channels 0, 2
                        and 4: 4, 3 and 3), all 75 frames after LOCK matched and marked good,
                        101 status records matched, 0 gap cycles; 16 s CPU
+top_max_length         48 frames of 256 words matched (8, 8, 7, 8 and 8 at 64 kbit/s, 3 on
+                       each 32 kbit/s channel), the 3 frames with a line error delivered
+                       with sum_ok low as the model says, 45 marked good and equal to the
+                       transmitted frames; 64 status records matched; 0 gap cycles, no
+                       err_overrun; LOCK at 64 kbit/s 8,667.1 to 12,354.6 bit periods, at
+                       32 kbit/s 8,751.3 to 8,751.7 (budget 12,736); 171 s of simulator
+                       time for 27.4 million cycles
+top_slip_and_misses    114 frames matched, 22 of them with sum_ok low as the model says, 5
+                       of those complemented (target at least 5: channels 0, 1 (2), 3 and
+                       6), none marked good differs from what was sent; 134 status records
+                       matched; lock fell at the model's boundary on channels 5 and 7 and
+                       relocked after 575.9 bit periods on both (budget 832); LOCK after
+                       418.2 to 713.4 bit periods (budgets 832 and 1,216); 0 gap cycles;
+                       28 s CPU
+top_cfg_full_rate      s_smp_ready low in 0 of 5,240,002 cycles checked (target 0); 0
+                       mismatches of s_smp_ready and of s_cfg_ready against the reference
+                       through the 7 cfg writes in operation, 4 heads on in their write's
+                       apply cycle (4 required); 194 frames matched, 234 status records
+                       matched, 0 gap cycles; err_input raised by the 2 writes the model
+                       rejects and at no other time; lock never fell on the 11 channels
+                       not written, each of their frames the transmitted frame after the one
+                       before; relock after the writes: channel 5 (32 kbit/s, N = 4) 347.4
+                       bit periods (budget 640), channel 9 443.2, channel 2 539.6, channel 6
+                       475.2 (budget 832); first LOCK 475.0 to 475.9 bit periods (budget
+                       832); 37 s wall time
 =====================  ======================================================================
+
+5.1 Cycle slips, sync-word errors and MISS_LIMIT
+------------------------------------------------
+
+``top_slip_and_misses`` takes the specification's frame close (Frame synchronization: a
+frame is marked good only if its Fletcher-32 matched and the next sync word matched in the
+polarity it was read with) and the LOCK rules to the top level. Every event comes after
+LOCK. A 180 degree carrier phase step at the start of a line bit (``phase_flips``) looks
+to the receiver exactly like a Costas cycle slip: the loops see nothing and every bit from
+there on arrives complemented, so a frame read with the old polarity is complemented whole,
+checksums included, which Fletcher-32 modulo 65535 cannot see. Bits of a frame are counted
+from 0, the first bit of its sync word.
+
+=======  ==============================  =====================================================
+channel  line event                      what the specification makes of it
+=======  ==============================  =====================================================
+0        slip at sync bit 12; later at   20 bit errors, a miss (miss_count 1): the frame
+         sync bit 1                      before closes low; the flywheel frame comes out
+                                         complemented and closes low at the next sync word,
+                                         an inverted hit that flips the polarity. Bit 1: an
+                                         inverted hit with 1 error, the intact frame before
+                                         it closes low. Later frames good.
+1        slips at sync bits 30 and 31    a hit with 2 (1) errors: the frame before is good,
+                                         the frame after comes out complemented and closes
+                                         low at the next, inverted, sync word
+2        slip in data word 3; later in   that frame low (the next sync word is an inverted
+         the sum1 word                   hit), the next one good
+3        slip at sync bit 29; later at   3 errors, a miss with sync_errors 3; 30 errors, an
+         bit 2 (the line is inverted)    inverted hit with sync_errors 2: both sides of
+                                         SYNC_ERRS = 2, as channel 0
+4        sync word with 2 errors; one    a hit (sync_errors 2, the frame before good); a miss
+         with 3; then 4 and 3 in a row   (sync_errors 3, miss_count 1): the frame before
+         (N = 16)                        closes low, the flywheel frame is delivered good;
+                                         misses with miss_count 1 and 2, then a hit, the
+                                         channel stays in LOCK
+5        3 sync words in a row with 3,   miss_count 1, 2, then SCAN at MISS_LIMIT = 3: the
+         8 and 16 errors                 three frames close low, lock falls, CHECK, VERIFY
+                                         and LOCK follow on the next three sync words
+6        32 kbit/s: slip at sync bit     as channels 0 and 2
+         20; later in data word 4
+7        32 kbit/s: 3 sync words in a    as channel 5; 29 and 28 errors are misses, not
+         row with 29, 3 and 28 errors    inverted hits (those take 30 or more)
+=======  ==============================  =====================================================
+
+Six channels at 64 kbit/s and two at 32 kbit/s, N = 8 (16 on channel 4), Eb/N0 12 to
+14 dB, +-200 Hz on channels 0, 1 and 6 and 120 and -90 Hz on 5 and 7, steady
+multiplexer, 10 % sink stalls, status sink always ready, 66 ms of line time. Checks:
+
+* ``model_expect``, on the receiver model before the simulation: each run of status
+  records above (sync_errors, miss_count, state, polarity flips), the number of frames
+  with sum_ok low per channel (22 in all) and how many are complemented (5), and good
+  frames after each event.
+* the testbench: every frame after LOCK and every status record equal the model's; no
+  frame marked good differs from a transmitted frame; at least 5 frames come out
+  complemented with sum_ok low; lock rises at the model's samples and falls at the
+  model's LOCK-to-SCAN boundary (``+lock_falls=1``); each relock within 256 bit periods
+  plus three frames of the fall (``+relock_limit=1``; the specification's rules give
+  exactly three frames, 576 bit periods, for N = 8); the first LOCK within the budget.
+
+Planted faults, each applied to a copy of the RTL and run against this scenario (these
+are deliberate test bugs, not part of the product): a frame close that ignores the next
+sync word (``frame_confirmed`` tied high) fails on 19 frames whose sum_ok differs from
+the model's, 5 of them complemented frames marked good (truth rule), and on the
+complemented count; an inverted hit in LOCK that does not flip the polarity fails on
+status records and frames of every slip channel; a lock output that does not fall fails
+the lock-fall check and the model's second LOCK event on channels 5 and 7; a MISS_LIMIT
+compare one miss late stops on the frame-sync checker's assertion.
+
+5.2 cfg writes at full rate
+---------------------------
+
+The specification's Issue stage (rule 1) lets the head go on in the cycle its channel's
+held write applies, with the written enable and the restart flag, so that a write never
+holds up the sample stream beyond that cycle and s_smp_ready drops only where a channel
+repeats within the pipeline depth. ``top_cfg_full_rate`` takes that to the top level. The
+case needs the written channel's sample to reach the skid head in the apply cycle: the
+write is taken in the cycle of the channel's own slot (its sample is taken with it and is
+ordered after it), the channel's previous sample left P9 six slots before, and the sample
+of the slot before has left the skid, so the write applies at once. A cfg record that
+stops the stream for the handshake, as elsewhere, would move every later slot by about
+three cycles and never reach this case, so the writes and the err_clear pulses go beside
+the stream (section 2).
+
+=======  =====  ===========================================  ================================
+time     chan.  write                                        slot of the handshake
+=======  =====  ===========================================  ================================
+28.4 ms  5      64 to 32 kbit/s, N = 8 to 4 (the line        own: head in the apply cycle
+                switches at the write, ``segments``)
+31 ms    9      the same settings again (a restart)          own: head in the apply cycle
+33 ms    2      disable                                      five slots after its own: the
+                                                             write waits for the channel's
+                                                             sample to leave P9
+35 ms    2      enable                                       own: the disabled channel's
+                                                             sample is taken because a write
+                                                             is being taken, and goes on
+                                                             enabled in the apply cycle
+37 ms    6      frame length 0: rejected, err_input          own: the head is removed in the
+                                                             apply cycle (applies as disable)
+40 ms    14     sync word 0000FFFF (d_1 = 1): rejected,      two slots after its own: waits
+                err_input, channel left disabled             for the sample in the pipeline
+42 ms    6      enable with its settings                     three slots before its own
+=======  =====  ===========================================  ================================
+
+err_clear pulses at 38 and 41 ms. Checks: the monitor's ready check through cfg writes
+(section 2; ``+cfg_head_apply_min=4`` for the four own-slot writes), the scoreboard's
+frames, truth, status records, lock events, lock time after each accepted write
+(``lock_limit``), ``lock_kept`` and the err_input check against the model's verdicts.
+
+A planted fault, applied to a copy of the RTL (a deliberate test bug, not part of the
+product): the head behind its write waits in the apply cycle as well (``head_waits_cfg``
+without the apply term), the behaviour the rule replaced. The bound checker
+``usher_issue_order_checker`` (``a_iss_ready_low_only_full``) stops the run at the first
+own-slot write; with Verilator's error limit raised so that the run goes on, the monitor
+finds s_smp_ready low for one cycle at each of the four own-slot writes (4 mismatches,
+FAIL), and nothing else.
+
+Not covered by this scenario: a write taken while samples wait in the skid behind a
+hazard (a steady multiplexer of 16 slots never makes one; ``usecase_rate_change`` takes a
+write with three samples of the channel back to back in the skid, without the ready check),
+two writes back to back so that s_cfg_ready holds the second one off, and a cfg write to a
+channel at or above CHANNELS. The err_input check needs a scenario without samples of bad
+channels.
 
 6. Simulators
 =============
@@ -406,9 +680,10 @@ Icarus runs ``top_smoke_icarus`` only, and without:
   assertions. The testbench's own checks (monitor, scoreboard, watchdog) all run.
 * random initial state: Icarus starts every variable at x; the monitor's "no unknown
   control output after reset" check covers the reset instead.
-* the smoke, acceptance, reset, sync-in-payload, full-rate and one-channel scenarios:
-  Icarus simulates this design far more slowly than Verilator, and those runs are 1.3, 40,
-  6, 3.2, 33.6 and 2.9 million cycles; its own smoke scenario is about 0.3 million.
+* the smoke, acceptance, reset, sync-in-payload, full-rate, one-channel, max-length,
+  slip-and-misses and cfg-full-rate scenarios: Icarus simulates this design far more
+  slowly than Verilator, and those runs are 1.3, 40, 6, 3.2, 33.6, 2.9, 27.4, 5.3 and 5.2
+  million cycles; its own smoke scenario is about 0.3 million.
 
 7. Not covered here
 ===================

@@ -4,6 +4,7 @@
 import math
 import os
 import sys
+import tempfile
 from fractions import Fraction
 
 import numpy as np
@@ -259,26 +260,52 @@ def _():
     assert model.fits_signed(2047 - 0, model.TED_W) and model.fits_signed(0 - 2047, model.TED_W)
 
 
-@check("Fletcher-32 equals the mod-65535 definition, including 0xFFFF words")
+def fletcher_words(words, length, state):
+    """The model's Fletcher step over one frame's data and checksum words; returns the state."""
+    for index, word in enumerate(words):
+        out = model.fletcher(1, int(index == 0), int(index < length), int(index == length),
+                             int(index == length + 1), word, state["sum1"], state["sum2"], state["check_match"])
+        # sum_ok is formed only at a frame close, never at a word
+        assert out["sum_ok"] == 0
+        state = dict(sum1=out["sum1_next"], sum2=out["sum2_next"], check_match=out["check_match_next"])
+    return state
+
+
+@check("Fletcher-32 equals the mod-65535 definition, including 0xFFFF words; sum_ok at the close")
 def _():
     rng = np.random.default_rng(3)
     for trial in range(300):
         length = int(rng.integers(1, 12))
         payload = [int(w) for w in rng.choice([0, 1, 0xFFFE, 0xFFFF, int(rng.integers(0, 65536))], length)]
         sum2, sum1 = fletcher_reference(payload)
-        state = dict(sum1=12345, sum2=54321, sum2_match=0)
-        words = payload + [sum2 if trial % 3 else (sum2 + 1) % 65536, sum1]
-        for index, word in enumerate(words):
-            out = model.fletcher(1, int(index == 0), int(index < length), int(index == length),
-                                 int(index == length + 1), word, state["sum1"], state["sum2"], state["sum2_match"])
-            if index == length + 1:
-                good = (trial % 3 != 0) or (sum2 + 1) % 65536 % 65535 == sum2
-                assert out["sum_ok"] == int(good), (payload, words)
-            state = dict(sum1=out["sum1_next"], sum2=out["sum2_next"], sum2_match=out["sum2_match_next"])
+        received = [sum2 if trial % 3 else (sum2 + 1) % 65536, sum1 if trial % 5 else (sum1 + 7) % 65536]
+        state = fletcher_words(payload + received, length, dict(sum1=12345, sum2=54321, check_match=trial % 2))
+        good = received[0] % 65535 == sum2 and received[1] % 65535 == sum1
+        assert state["check_match"] == int(good), (payload, received)
+        for close, confirmed in ((1, 1), (1, 0), (0, 1), (0, 0)):
+            out = model.fletcher(0, 0, 0, 0, 0, 0, state["sum1"], state["sum2"], state["check_match"], close, confirmed)
+            assert out["sum_ok"] == int(good and close and confirmed), (close, confirmed)
+            assert (out["sum1_next"], out["sum2_next"], out["check_match_next"]) == (
+                state["sum1"], state["sum2"], state["check_match"])
     # 0xFFFF and 0 are the same value modulo 65535
     out = model.fletcher(1, 0, 0, 1, 0, 0xFFFF, 7, 0, 0)
-    assert out["sum2_match_next"] == 1
+    assert out["check_match_next"] == 1
+    assert model.fletcher(1, 0, 0, 0, 1, 0xFFFF, 0, 9, 1)["check_match_next"] == 1
+    assert model.fletcher(1, 0, 0, 0, 1, 0x0001, 0, 9, 1)["check_match_next"] == 0
+    assert model.fletcher(1, 0, 0, 0, 1, 0x0000, 0, 9, 0)["check_match_next"] == 0
     assert model.fletcher(0, 1, 1, 0, 0, 5, 7, 8, 1)["sum1_next"] == 7
+
+
+@check("Fletcher-32 mod 65535 passes a frame whose every word is complemented (why frames close later)")
+def _():
+    rng = np.random.default_rng(31)
+    for _ in range(200):
+        length = int(rng.integers(1, 40))
+        payload = [int(w) for w in rng.integers(0, 65536, length)]
+        sent = payload + list(fletcher_reference(payload))
+        inverted = [w ^ 0xFFFF for w in sent]
+        state = fletcher_words(inverted, length, dict(sum1=0, sum2=0, check_match=0))
+        assert state["check_match"] == 1, payload
 
 
 def run_frame_sync(bits, frame_len, sync_errs=2, miss_limit=3):
@@ -350,13 +377,260 @@ def _():
             assert (states[-1] == model.FS_CHECK) == accept, (sync_errs, errors)
 
 
+# ---------------------------------------------------------------- frame close (section 6)
+CLOSE_LEN = 3
+CLOSE_BITS = 16 * (CLOSE_LEN + 4)
+CLOSE_LEAD = 3
+
+
+def close_payloads(count):
+    return [[(0x1357 * (k + 1) + 0x0F0F * j + 0x0101) & 0xFFFF for j in range(CLOSE_LEN)] for k in range(count)]
+
+
+def close_line(payloads, sync_masks=None):
+    """Decided bits of a line: a short lead, then the frames; sync_masks[k] flips bits of
+    frame k's sync word (bit errors)."""
+    bits = [1, 0, 1]
+    for k, payload in enumerate(payloads):
+        mask = (sync_masks or {}).get(k, 0)
+        bits += frame_line_bits(payload, sync_word=SYNC_WORD ^ mask)
+    return bits
+
+
+def sync_start(frame):
+    """Bit position of the first bit of frame's sync word."""
+    return CLOSE_LEAD + frame * CLOSE_BITS
+
+
+def close_index(frame):
+    """Bit position of frame's close: the last bit of the next frame's sync word."""
+    return sync_start(frame + 1) + 31
+
+
+def slipped(bits, position):
+    """A Costas cycle slip before bit position: every decision from there on is complemented."""
+    return bits[:position] + [1 - b for b in bits[position:]]
+
+
+def frame_side(decisions, frame_len=CLOSE_LEN):
+    """The channel model's frame side (frame sync, Fletcher-32, frame delivery) fed with
+    decided bits directly, one bit per sample index; the loops are not run."""
+    channel = model.ChannelModel(settings_for(78.125, frame_len=frame_len))
+    for index, bit in enumerate(decisions):
+        channel._bit_and_frame(int(bit), index)
+    return channel
+
+
+def delivered(channel, payloads):
+    """Delivered frames as (frame number, 'sent' / 'inverted' / 'other', sum_ok, close index);
+    a frame marked good that differs from what was sent fails here."""
+    out = []
+    for frame in channel.frames:
+        number = [k for k in range(len(payloads)) if close_index(k) == frame["index"]]
+        assert len(number) == 1, "a frame closed at bit %d, not at a frame boundary" % frame["index"]
+        sent = payloads[number[0]]
+        kind = ("sent" if frame["words"] == sent else
+                "inverted" if frame["words"] == [w ^ 0xFFFF for w in sent] else "other")
+        assert kind == "sent" or not frame["sum_ok"], "corrupted frame %d marked good" % number[0]
+        out.append((number[0], kind, frame["sum_ok"], frame["index"]))
+    return out
+
+
+def outcome(channel, payloads):
+    return [(number, kind, ok) for number, kind, ok, _ in delivered(channel, payloads)]
+
+
+GOOD = "sent"
+
+
+@check("frame close: a good frame closes good at the boundary after its sum1 word, the last one not at all")
+def _():
+    payloads = close_payloads(10)
+    bits = close_line(payloads)
+    channel = frame_side(bits)
+    # LOCK at frame 2's sync word; frames 2 .. 8 close at the next sync word, frame 9 has none.
+    assert outcome(channel, payloads) == [(k, GOOD, 1) for k in range(2, 9)]
+    closes = [record["index"] for record in channel.status if record["state"] == model.FS_LOCK]
+    assert [f["index"] for f in channel.frames] == [close_index(k) for k in range(2, 9)]
+    assert set(close_index(k) for k in range(2, 9)) <= set(closes)
+    # The line ends right after frame 8's sum1 word, then one bit before its close: no frame 8.
+    sum1_end = close_index(8) - 32
+    for end in (sum1_end + 1, close_index(8)):
+        assert outcome(frame_side(bits[:end]), payloads) == [(k, GOOD, 1) for k in range(2, 8)]
+    assert outcome(frame_side(bits[:close_index(8) + 1]), payloads)[-1] == (8, GOOD, 1)
+
+
+@check("frame close: the next sync word with SYNC_ERRS errors confirms, with one more it does not")
+def _():
+    payloads = close_payloads(10)
+    for errors, confirmed in ((1, 1), (2, 1), (3, 0), (16, 0)):
+        mask = sum(1 << (31 - 2 * k) for k in range(errors))
+        channel = frame_side(close_line(payloads, {5: mask}))
+        expected = [(k, GOOD, 1) for k in range(2, 9)]
+        expected[4 - 2] = (4, GOOD, confirmed)
+        assert outcome(channel, payloads) == expected, (errors, outcome(channel, payloads))
+
+
+@check("frame close: a slip inside a frame's sync word gives a complemented flywheel frame with sum_ok low")
+def _():
+    payloads = close_payloads(10)
+    bits = close_line(payloads)
+    # A slip before bit 3 of the word leaves at least 30 of its 32 bits inverted: an inverted
+    # hit (below); from bit 3 to bit 29 it is a miss.
+    for offset in range(3, 30):
+        channel = frame_side(slipped(bits, sync_start(5) + offset))
+        # The slipped sync word is a miss: frame 4 (intact) loses its good mark, frame 5 is
+        # read with the old polarity (complemented, checksum included) and caught at its
+        # close by the inverted sync word 6, which flips the polarity back for frame 6.
+        expected = [(2, GOOD, 1), (3, GOOD, 1), (4, GOOD, 0), (5, "inverted", 0), (6, GOOD, 1), (7, GOOD, 1),
+                    (8, GOOD, 1)]
+        assert outcome(channel, payloads) == expected, (offset, outcome(channel, payloads))
+        assert channel.context["polarity"] == 1
+
+
+@check("frame close: a slip in the last two bits of a frame's sync word (a hit) gives a complemented frame, low")
+def _():
+    payloads = close_payloads(10)
+    bits = close_line(payloads)
+    for offset in (30, 31):
+        channel = frame_side(slipped(bits, sync_start(5) + offset))
+        # Still a hit: frame 4 is confirmed; frame 5 is complemented and its close finds the
+        # inverted sync word 6.
+        expected = [(2, GOOD, 1), (3, GOOD, 1), (4, GOOD, 1), (5, "inverted", 0), (6, GOOD, 1), (7, GOOD, 1),
+                    (8, GOOD, 1)]
+        assert outcome(channel, payloads) == expected, (offset, outcome(channel, payloads))
+
+
+@check("frame close: a slip during the next sync word costs the frame its mark; the frame after is low if complemented")
+def _():
+    payloads = close_payloads(10)
+    bits = close_line(payloads)
+    for offset in range(32):
+        channel = frame_side(slipped(bits, sync_start(5) + offset))
+        result = outcome(channel, payloads)
+        # Frame 4 is intact whatever the offset; the sync word after it decides its mark:
+        # 0 .. 2 an inverted hit, 3 .. 29 a miss, 30, 31 a hit (SYNC_ERRS 2).
+        assert result[2] == (4, GOOD, int(offset >= 30)), (offset, result)
+        # Frame 5 is read correctly after an inverted hit, complemented otherwise.
+        assert result[3] == ((5, GOOD, 1) if offset < 3 else (5, "inverted", 0)), (offset, result)
+        assert result[:2] + result[4:] == [(2, GOOD, 1), (3, GOOD, 1)] + [(k, GOOD, 1) for k in (6, 7, 8)]
+
+
+@check("frame close: a slip at any bit of three frames never delivers a corrupted frame marked good")
+def _():
+    payloads = close_payloads(10)
+    bits = close_line(payloads)
+    kinds = set()
+    for position in range(sync_start(4), sync_start(7)):
+        result = delivered(frame_side(slipped(bits, position)), payloads)
+        # One slip never ends LOCK (MISS_LIMIT 3): every slot closes; at most two frames low.
+        assert [number for number, _, _, _ in result] == list(range(2, 9)), position
+        assert sum(1 for _, _, ok, _ in result if not ok) <= 2, (position, result)
+        kinds.update(kind for _, kind, _, _ in result)
+    assert kinds == {"sent", "inverted", "other"}, kinds
+
+
+@check("frame close: the miss that returns to SCAN at MISS_LIMIT closes its frame low")
+def _():
+    payloads = close_payloads(15)
+    destroyed = sum(1 << k for k in range(32) if k % 3 == 0)
+    channel = frame_side(close_line(payloads, {5: destroyed, 6: destroyed, 7: destroyed}))
+    # Frames 4, 5 (flywheel) and 6 close at missed sync words 5, 6 and 7, the third of which
+    # ends LOCK; sync words 8, 9, 10 lock again and frames 10 .. 13 close good.
+    expected = [(2, GOOD, 1), (3, GOOD, 1), (4, GOOD, 0), (5, GOOD, 0), (6, GOOD, 0)] + [
+        (k, GOOD, 1) for k in range(10, 14)]
+    assert outcome(channel, payloads) == expected, outcome(channel, payloads)
+    fall_back = [r for r in channel.status if r["index"] == close_index(6)]
+    assert len(fall_back) == 1 and fall_back[0]["state"] == model.FS_SCAN
+    assert channel.frames[4]["index"] == close_index(6)
+
+
 @check("cfg check: drop, disable, enable, reject by frame length and bit-rate word")
 def _():
-    assert model.cfg_check(8, 1, 3355, 4) == "drop" and model.cfg_check(15, 0, 0, 0, channels=16) == "disable"
-    assert model.cfg_check(0, 0, 0, 0) == "disable"
-    assert model.cfg_check(0, 1, 3355, 1) == "enable" and model.cfg_check(7, 1, 214748, 256) == "enable"
-    assert model.cfg_check(0, 1, 3355, 0) == "reject" and model.cfg_check(0, 1, 3355, 257) == "reject"
-    assert model.cfg_check(0, 1, 3354, 4) == "reject" and model.cfg_check(0, 1, 214749, 4) == "reject"
+    sync = SYNC_WORD
+    assert model.cfg_check(8, 1, 3355, 4, sync) == "drop" and model.cfg_check(15, 0, 0, 0, 0, channels=16) == "disable"
+    assert model.cfg_check(0, 0, 0, 0, 0) == "disable"
+    assert model.cfg_check(0, 1, 3355, 1, sync) == "enable" and model.cfg_check(7, 1, 214748, 256, sync) == "enable"
+    assert model.cfg_check(0, 1, 3355, 0, sync) == "reject" and model.cfg_check(0, 1, 3355, 257, sync) == "reject"
+    assert model.cfg_check(0, 1, 3354, 4, sync) == "reject" and model.cfg_check(0, 1, 214749, 4, sync) == "reject"
+
+
+@check("cfg check: a sync word is accepted only if SYNC_ERRS < d_k and d_k + k < 32 - SYNC_ERRS for k = 1 .. 8")
+def _():
+    # d_k counted bit by bit from the specification's definition (S[i] != S[i+k], i = 0 .. 31 - k)
+    def distance(word, offset):
+        return sum(((word >> i) & 1) != ((word >> (i + offset)) & 1) for i in range(32 - offset))
+
+    def accepted(distances, sync_errs):
+        return all(sync_errs < d and d + k < 32 - sync_errs for k, d in zip(range(1, 9), distances))
+
+    # Typed-in d_1 .. d_8 and the verdict at SYNC_ERRS = 2 (4.3): words rejected at k = 1 only,
+    # at k = 1 and beyond, and words that pass k = 1 and fail at one k of 2 .. 8 only, at the
+    # same-polarity limit (d_k = SYNC_ERRS) or the inverted one (d_k + k = 32 - SYNC_ERRS), and
+    # the accepted words one step inside each limit.
+    named = {
+        0x00000000: ((0, 0, 0, 0, 0, 0, 0, 0), False), 0xFFFFFFFF: ((0, 0, 0, 0, 0, 0, 0, 0), False),
+        0x0000FFFF: ((1, 2, 3, 4, 5, 6, 7, 8), False), 0x00FFFF00: ((2, 4, 6, 8, 10, 12, 14, 16), False),
+        0x00FF00FF: ((3, 6, 9, 12, 15, 18, 21, 24), False), 0x0F0F0F0F: ((7, 14, 21, 28, 21, 14, 7, 0), False),
+        0x33333333: ((15, 30, 15, 0, 13, 26, 13, 0), False), 0x55555555: ((31, 0, 29, 0, 27, 0, 25, 0), False),
+        0xAAAAAAAA: ((31, 0, 29, 0, 27, 0, 25, 0), False), 0x5555AAAA: ((30, 2, 26, 4, 22, 6, 18, 8), False),
+        0x5555555E: ((28, 2, 27, 3, 24, 3, 22, 3), False), 0x5555555F: ((27, 1, 26, 2, 25, 2, 23, 2), False),
+        0xD6B5AD6D: ((24, 13, 10, 22, 2, 18, 12, 8), False), 0xE2E2E2CA: ((17, 15, 20, 15, 19, 11, 13, 2), False),
+        0x99364D83: ((16, 23, 9, 12, 25, 13, 5, 17), False), 0xB2CD32C5: ((20, 20, 12, 15, 17, 7, 9, 22), False),
+        0x171717DF: ((13, 12, 17, 13, 18, 11, 13, 3), True), 0x11FE01BF: ((7, 10, 11, 11, 14, 17, 19, 21), True),
+        0x1ACFFC1D: ((11, 13, 14, 14, 14, 14, 15, 13), True), 0xFE6B2840: ((13, 12, 11, 12, 9, 10, 14, 10), True),
+    }
+    for word, (distances, want) in named.items():
+        for k in range(1, 9):
+            assert model.sync_distance(word, k) == distance(word, k) == distances[k - 1], (hex(word), k)
+        assert model.sync_transitions(word) == distances[0], hex(word)
+        assert (model.cfg_check(0, 1, 3355, 4, word) == "enable") == want, hex(word)
+    for sync_errs in range(8):
+        assert model.cfg_check(0, 1, 3355, 4, 0x1ACFFC1D, sync_errs=sync_errs) == "enable"
+        assert model.cfg_check(0, 1, 3355, 4, 0xFE6B2840, sync_errs=sync_errs) == "enable"
+
+    # Words near a limit at one offset k: periodic (d_k = flips) or anti-periodic
+    # (d_k = 32 - k - flips) with period k, flips at distinct bits among the k lowest and k
+    # highest, each of which changes d_k by exactly one.
+    rng = np.random.default_rng(4301)
+    near = []
+    for k in range(1, 9):
+        for inverted in (0, 1):
+            for flips in range(min(2 * k, 9) + 1):
+                for _ in range(6):
+                    bits = [int(b) for b in rng.integers(0, 2, k)]
+                    for i in range(k, 32):
+                        bits.append(bits[i - k] ^ inverted)
+                    edge = list(range(k)) + list(range(32 - k, 32))
+                    for position in rng.choice(edge, flips, replace=False):
+                        bits[position] ^= 1
+                    word = sum(b << i for i, b in enumerate(bits))
+                    assert distance(word, k) == (32 - k - flips if inverted else flips), (hex(word), k)
+                    near.append(word)
+    words = [int(w) for w in rng.integers(0, 1 << 32, 2000, dtype=np.uint64)]
+    words += [(1 << (31 - k)) - 1 for k in range(32)] + [0xFFFFFFFF ^ ((1 << k) - 1) for k in range(32)]
+    table = {word: tuple(distance(word, k) for k in range(1, 9)) for word in list(named) + words + near}
+    for word, distances in table.items():
+        assert tuple(model.sync_distance(word, k) for k in range(1, 9)) == distances, hex(word)
+    for sync_errs in range(8):
+        reached = set()
+        for word, distances in table.items():
+            want = "enable" if accepted(distances, sync_errs) else "reject"
+            assert model.cfg_check(0, 1, 3355, 4, word, sync_errs=sync_errs) == want, (hex(word), sync_errs)
+            assert model.cfg_check(0, 0, 3355, 4, word, sync_errs=sync_errs) == "disable"
+            assert model.cfg_check(8, 1, 3355, 4, word, sync_errs=sync_errs) == "drop"
+            first_ok = sync_errs < distances[0] and distances[0] + 1 < 32 - sync_errs
+            for k, d in zip(range(1, 9), distances):
+                if d == sync_errs:
+                    reached.add(("same at the limit", k > 1 and first_ok))
+                if d + k == 32 - sync_errs:
+                    reached.add(("inverted at the limit", k > 1 and first_ok))
+        # Each limit is met exactly, also by words that pass k = 1
+        assert len(reached) == 4, (sync_errs, reached)
+    # Of random words, about 0.01 % fail at SYNC_ERRS = 2 and 16 % at 7 (4.3)
+    rejected_7 = sum(not accepted(table[word], 7) for word in words[:2000])
+    assert 260 <= rejected_7 <= 380, rejected_7
+    assert sum(not accepted(table[word], 2) for word in words[:2000]) <= 2
 
 
 # ---------------------------------------------------------------- channel model
@@ -462,7 +736,7 @@ def _():
     settings = settings_for(78.125, frame_len=2)
     alone = model.run_channel(samples, settings)
     frames_alone = [(f["words"], f["sum_ok"]) for f in alone.frames]
-    restart_at = alone.frames[2]["index"] - 500      # inside frame 3: its partial page is released
+    restart_at = alone.frames[2]["index"] - 500      # before frame 3 closes: its page is released
     cfg = {0: [cfg_row(0, settings)],
            1: [cfg_row(0, settings), cfg_row(restart_at, settings)],
            2: [cfg_row(0, settings), cfg_row(restart_at, settings, enable=0)],
@@ -494,6 +768,62 @@ def _():
     assert "F 0 1 2 5555 0F0F" in lines
 
 
+@check("block model: a sync word that fails the sync-word check is rejected and applies as a disable")
+def _():
+    payload = [0x5555, 0x0F0F]
+    settings = settings_for(78.125, frame_len=2)
+    # Rejected at k = 1 (0x0000FFFF, 0x55555557), only at k = 8 (0xE2E2E2CA: d_8 = 2;
+    # 0x00FF00FF: d_8 + 8 = 32), at k = 2 and 4 (0x33333333); accepted one step inside
+    # the limits at k = 8 (0x171717DF: d_8 = 3; 0x11FE01BF: d_8 + 8 = 29)
+    for word, accepted in ((0x0000FFFF, False), (0x55555557, False), (0xE2E2E2CA, False), (0x00FF00FF, False),
+                           (0x33333333, False), (0x171717DF, True), (0x11FE01BF, True)):
+        bits = sum((frame_line_bits(payload, sync_word=word) for _ in range(10)), [])
+        samples = bpsk(bits, 78.125, 700, offset_hz=100.0)
+        alone = model.run_channel(samples, dict(settings, sync_word=word))
+        assert len(alone.frames) >= 5, hex(word)
+        result = model.run_block(block_stim({0: samples}, {0: [cfg_row(0, settings, sync_word=word)]}))
+        frames = result[0]["epochs"][0]["frames"]
+        assert frames == ([(f["words"], f["sum_ok"]) for f in alone.frames] if accepted else []), hex(word)
+    # In operation: the rejected write disables the channel as a disable write would
+    bits = sum((frame_line_bits(payload) for _ in range(12)), [])
+    samples = bpsk(bits, 78.125, 700, offset_hz=100.0)
+    alone = model.run_channel(samples, settings)
+    restart_at = alone.frames[2]["index"] - 500
+    rows = {0: [cfg_row(0, settings), cfg_row(restart_at, settings, sync_word=0xFFFFFFFF)],
+            1: [cfg_row(0, settings), cfg_row(restart_at, settings, enable=0)]}
+    result = model.run_block(block_stim({0: samples, 1: samples}, rows))
+    assert result[0]["epochs"] == result[1]["epochs"]
+    assert result[0]["epochs"][0]["frames"] == [(f["words"], f["sum_ok"]) for f in alone.frames[:2]]
+    assert result[0]["epochs"][0]["lock_events"][-1] == (restart_at, 0)
+
+
+@check("block model: a cfg write that applies before a frame's close drops that frame, one after keeps it")
+def _():
+    payload = [0x3C3C, 0xA001]
+    bits = sum((frame_line_bits(payload) for _ in range(9)), [])
+    samples = bpsk(bits, 78.125, 700, offset_hz=-120.0)
+    settings = settings_for(78.125, frame_len=2)
+    alone = model.run_channel(samples, settings)
+    assert len(alone.frames) >= 5 and all(f["sum_ok"] and f["words"] == payload for f in alone.frames)
+    bit_samples = [index for index, _, _ in alone.bits]
+    target = alone.frames[3]
+    close_at = target["index"]
+    # The sum1 word of that frame ends 32 bits before its close.
+    sum1_at = bit_samples[bit_samples.index(close_at) - 32]
+    kept = [(f["words"], f["sum_ok"]) for f in alone.frames[:3]]
+    for at, expect in ((sum1_at + 1, kept), (close_at, kept), (close_at + 1, kept + [(payload, 1)])):
+        rows = {0: [cfg_row(0, settings), cfg_row(at, settings)]}
+        result = model.run_block(block_stim({0: samples}, rows))
+        frames = result[0]["epochs"][0]["frames"]
+        restarted = model.run_channel(samples[at:], settings, first_index=at)
+        assert frames == expect + [(f["words"], f["sum_ok"]) for f in restarted.frames], (at, len(frames))
+        assert result[0]["epochs"][0]["frame_index"][:len(expect)] == [f["index"] for f in alone.frames[:len(expect)]]
+    # The same at a reset and at the end of the samples.
+    result = model.run_block(block_stim({0: samples}, {0: [cfg_row(0, settings)]}, resets=[close_at]))
+    assert result[0]["epochs"][0]["frames"] == kept
+    assert [(f["words"], f["sum_ok"]) for f in model.run_channel(samples[:close_at], settings).frames] == kept
+
+
 @check("expected.txt format equals the stimulus writer's, when it is present")
 def _():
     try:
@@ -503,12 +833,65 @@ def _():
         return
     result = {0: {"epochs": [{"frames": [([1, 0xABCD], 1)], "locks": [5]}, {"frames": [([2], 0)], "locks": []}]},
               3: {"epochs": [{"frames": [], "locks": [7]}]}}
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "build", "model")
-    os.makedirs(path, exist_ok=True)
-    usher_stim.write_expected(os.path.join(path, "format_stim.txt"), result)
-    model.write_expected(os.path.join(path, "format_model.txt"), result)
-    with open(os.path.join(path, "format_stim.txt")) as a, open(os.path.join(path, "format_model.txt")) as b:
-        assert a.read() == b.read()
+    with tempfile.TemporaryDirectory() as path:
+        usher_stim.write_expected(os.path.join(path, "format_stim.txt"), result)
+        model.write_expected(os.path.join(path, "format_model.txt"), result)
+        with open(os.path.join(path, "format_stim.txt")) as a, open(os.path.join(path, "format_model.txt")) as b:
+            assert a.read() == b.read()
+
+
+@check("transmitter: corrupt_sync flips only the masked sync-word bits of its frame; a phase flip negates the line from its bit on")
+def _():
+    import usher_tx
+    chan = {"bit_rate": 64000, "frame_words": 2, "sync_word": SYNC_WORD, "lead_bits": 5, "timing_phase": 0.25,
+            "carrier_phase_deg": 30.0, "level": {"mode": "amplitude", "amplitude_lsb": 1000}}
+    n_samples = 20000
+    base = usher_tx.transmit(chan, n_samples, np.random.default_rng(3))
+    errors = usher_tx.transmit(dict(chan, corrupt_sync=[[1, "80000001"]]), n_samples, np.random.default_rng(3))
+    flipped = usher_tx.transmit(dict(chan, phase_flips=[[1, 3]]), n_samples, np.random.default_rng(3))
+    frame_bits = 16 * (2 + 4)
+    sync_start = 5 + frame_bits
+    assert list(np.flatnonzero(base["bits"] != errors["bits"])) == [sync_start, sync_start + 31]
+    assert [f["payload"] for f in errors["frames"]] == [f["payload"] for f in base["frames"]]
+    assert np.array_equal(flipped["bits"], base["bits"])
+    position = usher_tx.bit_positions(n_samples, 64000.0, 0.25, 0.0, 0.0)
+    after = np.floor(position) >= sync_start + 3
+    assert after.any() and (~after).any()
+    assert np.array_equal(flipped["samples"][~after], base["samples"][~after])
+    assert np.array_equal(flipped["samples"][after], -base["samples"][after])
+
+
+@check("mixer limit (5.2): x = -2^(SMP_W-1) with dco -2047 gives 2^(SMP_W-1) - 1 at SMP_W 8 and 11; window and per-sample paths agree")
+def _():
+    for smp_w in (8, 11):
+        low, high = -(1 << (smp_w - 1)), (1 << (smp_w - 1)) - 1
+        # Without the limit the rounding lifts x * 2047 / 2^11 to +2^(SMP_W-1), one above the range.
+        assert (low * -2047 + 1024) >> 11 == high + 1
+        assert model.mixer(low, 2047, -2047, smp_w) == (high, high)
+        # The lower end needs no limit: the same product of the other sign stays in range.
+        bottom = math.floor(Fraction(low * 2047, 2048) + Fraction(1, 2))
+        assert bottom >= low and model.mixer(low, -2047, 2047, smp_w) == (bottom, bottom)
+        samples = np.full(6000, low, dtype=np.int64)
+        settings = settings_for(78.125, frame_len=2)
+        fast = model.ChannelModel(settings, trace=True, smp_w=smp_w)
+        slow = model.ChannelModel(settings, trace=True, smp_w=smp_w)
+        limited = []
+        plain_mixer = model.mixer
+
+        def counting_mixer(sample, dco_sin, dco_cos, width=12):
+            raw = ((sample * dco_cos + 1024) >> 11, (-(sample * dco_sin) + 1024) >> 11)
+            limited.append(max(raw) > (1 << (width - 1)) - 1)
+            return plain_mixer(sample, dco_sin, dco_cos, width)
+
+        for start, end in ((0, 777), (777, 4000), (4000, len(samples))):
+            fast.run(samples[start:end], start, fast=True)
+            model.mixer = counting_mixer
+            try:
+                slow.run(samples[start:end], start, fast=False)
+            finally:
+                model.mixer = plain_mixer
+        assert sum(limited) > 0, smp_w
+        assert fast.context == slow.context and fast.trace == slow.trace, smp_w
 
 
 def main():

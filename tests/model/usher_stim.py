@@ -46,9 +46,9 @@ def channel_cfg(chan, enable=1):
             "sync_word": int(chan["sync_word"]), "frame_len": chan.get("cfg_frame_len", chan["frame_words"])}
 
 
-def cfg_line(channel, cfg):
-    return "C %X %d %06X %d %d %d %d %d %08X %d\n" % (
-        channel, cfg["enable"], cfg["bit_rate"], cfg["carrier_kp"], cfg["carrier_ki"],
+def cfg_line(channel, cfg, beside=False):
+    return "%s %X %d %06X %d %d %d %d %d %08X %d\n" % (
+        "O" if beside else "C", channel, cfg["enable"], cfg["bit_rate"], cfg["carrier_kp"], cfg["carrier_ki"],
         cfg["bit_kp"], cfg["bit_ki"], cfg["carrier_kf"], cfg["sync_word"], cfg["frame_len"])
 
 
@@ -58,13 +58,17 @@ def cfg_line(channel, cfg):
 # sample in bits 11:0. SAMPLES n: n sample words follow. IDLE n: n empty cycles. WAIT:
 # two words follow (cycles, high half first). CFG: 12 words follow (channel, enable,
 # bit_rate high and low, carrier_kp, carrier_ki, bit_kp, bit_ki, carrier_kf, sync_word high
-# and low, frame_len). RESET n and ERR_CLEAR n: the pin is held high n cycles. END ends.
+# and low, frame_len); with count 1 the write goes beside the stream (the samples go on and
+# the record stands one stream cycle before its place). RESET n and ERR_CLEAR n: the pin is
+# held high n cycles; ERR_CLEAR_BESIDE n: err_clear high n cycles while the samples go on.
+# END ends.
 KIND_SAMPLES = 0
 KIND_IDLE = 1
 KIND_WAIT = 2
 KIND_CFG = 3
 KIND_RESET = 4
 KIND_ERR_CLEAR = 5
+KIND_ERR_CLEAR_BESIDE = 6
 KIND_END = 15
 COUNT_MAX = 4095
 
@@ -109,8 +113,8 @@ def encode_samples_and_idles(channel, value):
     return out.astype(">u2").tobytes()
 
 
-def cfg_words(channel, cfg):
-    return words_bytes([header(KIND_CFG), channel, cfg["enable"], cfg["bit_rate"] >> 16, cfg["bit_rate"] & 0xFFFF,
+def cfg_words(channel, cfg, beside=False):
+    return words_bytes([header(KIND_CFG, int(beside)), channel, cfg["enable"], cfg["bit_rate"] >> 16, cfg["bit_rate"] & 0xFFFF,
                         cfg["carrier_kp"], cfg["carrier_ki"], cfg["bit_kp"], cfg["bit_ki"], cfg["carrier_kf"],
                         cfg["sync_word"] >> 16, cfg["sync_word"] & 0xFFFF, cfg["frame_len"] & 0xFFFF])
 
@@ -131,10 +135,10 @@ class StimulusWriter:
         if self.text:
             self.text.write(format_samples_and_idles(channel, value))
 
-    def cfg(self, channel, cfg):
-        self.binary.write(cfg_words(channel, cfg))
+    def cfg(self, channel, cfg, beside=False):
+        self.binary.write(cfg_words(channel, cfg, beside))
         if self.text:
-            self.text.write(cfg_line(channel, cfg).encode())
+            self.text.write(cfg_line(channel, cfg, beside).encode())
 
     def pin(self, kind, letter, cycles):
         if not 1 <= cycles <= COUNT_MAX:
@@ -185,6 +189,26 @@ def format_samples_and_idles(channel, value):
         length[idle] = 3 + n_digits
     keep = np.arange(width)[None, :] < length[:, None]
     return text[keep].tobytes()
+
+
+def stream_cycles(channel, value):
+    return int(np.where(channel >= 0, 1, value).sum())
+
+
+def split_cycles(channel, value, position):
+    """A record stream split into its first position cycles and the rest; an idle run that
+    spans the cut is cut in two."""
+    ends = np.cumsum(np.where(channel >= 0, 1, value))
+    if not 0 <= position <= (int(ends[-1]) if len(ends) else 0):
+        raise ValueError("split at cycle %d of a stream of %d cycles" % (position, stream_cycles(channel, value)))
+    rows = int(np.searchsorted(ends, position, side="right"))
+    head = (channel[:rows], value[:rows])
+    tail = (channel[rows:], value[rows:].copy())
+    start = int(ends[rows - 1]) if rows else 0
+    if start < position:
+        head = (np.append(head[0], -1), np.append(head[1], position - start))
+        tail[1][0] -= position - start
+    return head, tail
 
 
 def merge_idles(channel, value):
@@ -308,31 +332,73 @@ def build(scenario, out_dir, text=False):
         samples[ch] = tx_result[ch]["samples"]
 
     events = timeline(scenario, chans, n_samples, segment_events)
+    mux = scenario.get("mux", {})
+    # "beside": cfg writes and err_clear pulses after the first sample go beside the stream,
+    # so that the multiplexer's slots keep their cycles through them.
+    beside = bool(mux.get("beside", False))
     mux_rng = np.random.default_rng(np.random.SeedSequence(seed, spawn_key=(1000,)))
     cfg_events = {ch: [] for ch in channels}
+    cfg_actions = []
+    check_params = {key: block[key] for key in ("channels", "phase_w", "maxlen", "sync_errs") if key in block}
     reset_points = []
     stim = StimulusWriter(out_dir, text)
+    empty = (np.empty(0, np.int64), np.empty(0, np.int64))
     begin = 0
     for at, kind, payload in events + [(n_samples, "end", None)]:
-        while begin < at:
-            end = min(at, begin + 200000)
-            channel, value = mux_segment(channels, samples, begin, end, scenario.get("mux", {}), mux_rng)
+        # A cfg write with a slot is taken in the cycle of that slot of multiplexer frame at
+        # (steady order): the samples of the slots before it precede the write.
+        slot = payload[3] if kind == "cfg" and len(payload) > 3 else None
+        stop = at if slot is None else at + 1
+        if slot is not None and (mux.get("order", "steady") != "steady" or begin > at or stop > n_samples or
+                                 (len(payload) > 2 and payload[2])):
+            raise ValueError("a cfg write in slot %d at sample %d needs a steady multiplexer, a frame of its "
+                             "own and no burst" % (slot, at))
+        last = empty
+        while begin < stop:
+            end = min(stop, begin + 200000)
+            channel, value = mux_segment(channels, samples, begin, end, mux, mux_rng)
             if end == at and kind == "cfg" and len(payload) > 2 and payload[2]:
                 channel, value = burst_at_end(channel, value, payload[0], payload[2])
-            stim.samples(channel, value)
+            if end < stop:
+                stim.samples(channel, value)
+            else:
+                last = (channel, value)
             begin = end
+        after = empty
+        if slot is not None:
+            last, after = split_cycles(*last, stream_cycles(*last) - int(mux.get("slots", SLOTS)) + slot)
+        streamed = begin > 0
+        cfg_beside = beside and kind == "cfg" and streamed
+        if cfg_beside:
+            # The record goes one stream cycle before its place, and that cycle is a sample.
+            if stream_cycles(*last) < 1:
+                raise ValueError("a cfg write beside the stream at sample %d follows no stream cycle of its "
+                                 "own (another event at that sample)" % at)
+            last, moved = split_cycles(*last, stream_cycles(*last) - 1)
+            if moved[0][0] < 0:
+                raise ValueError("a cfg write beside the stream at sample %d follows an idle cycle" % at)
+            after = (np.concatenate([moved[0], after[0]]), np.concatenate([moved[1], after[1]]))
+        if len(last[0]):
+            stim.samples(*last)
         if kind == "cfg":
             ch, cfg = payload[:2]
-            stim.cfg(ch, cfg)
+            stim.cfg(ch, cfg, cfg_beside)
             if ch in cfg_events:
-                cfg_events[ch].append([at] + [cfg[f] for f in CFG_FIELDS])
+                cfg_events[ch].append([at + int(slot is not None and ch < slot)] + [cfg[f] for f in CFG_FIELDS])
+            cfg_actions.append((ch, usher_model.cfg_check(ch, cfg["enable"], cfg["bit_rate"], cfg["frame_len"],
+                                                          cfg["sync_word"], **check_params)))
         elif kind == "reset":
             stim.pin(KIND_RESET, b"R", payload)
             reset_points.append(at)
         elif kind == "err_clear":
-            stim.pin(KIND_ERR_CLEAR, b"X", payload)
+            if beside and streamed:
+                stim.pin(KIND_ERR_CLEAR_BESIDE, b"Y", payload)
+            else:
+                stim.pin(KIND_ERR_CLEAR, b"X", payload)
         elif kind == "drain":
             stim.wait(payload)
+        if len(after[0]):
+            stim.samples(*after)
     stim.wait(int(scenario.get("drain_cycles", 20000)))
     stim.end()
 
@@ -345,6 +411,13 @@ def build(scenario, out_dir, text=False):
         arrays["frame_start_%d" % ch] = np.asarray([f["first_data_sample"] for f in tx_result[ch]["frames"]], dtype=np.int64)
     np.savez(os.path.join(out_dir, "stim.npz"), **arrays)
 
+    # The receiver model's verdict on every cfg write, in stimulus order: err_input is set by a
+    # write it drops (channel >= CHANNELS) or rejects.
+    with open(os.path.join(out_dir, "cfg_expect.txt"), "w") as handle:
+        for ch, action in cfg_actions:
+            handle.write("C %X %d %s\n" % (ch, int(action in ("drop", "reject")), action))
+        handle.write("E\n")
+
     with open(os.path.join(out_dir, "truth.txt"), "w") as truth:
         for ch in channels:
             for frame in tx_result[ch]["frames"]:
@@ -352,6 +425,12 @@ def build(scenario, out_dir, text=False):
                 truth.write("T %X %d %d %s\n" % (ch, frame["index"], len(frame["payload"]),
                                                  " ".join("%04X" % w for w in words)))
     write_plusargs(scenario, out_dir, text)
+    expect_path = os.path.join(out_dir, "model_expect.json")
+    if "model_expect" in scenario:
+        with open(expect_path, "w") as handle:
+            json.dump(scenario["model_expect"], handle)
+    elif os.path.exists(expect_path):
+        os.remove(expect_path)
     init_seed = scenario.get("init_seed", {"value": 1})
     with open(os.path.join(out_dir, "init_seed.txt"), "w") as handle:
         handle.write("%d\n" % int(init_seed["value"]))
@@ -408,7 +487,7 @@ def line_segments(chan, tx_result, n_samples, seed, block):
         at = found + 1 + int(segment.get("delay_samples", 0))
         line = dict(line)
         line.update({key: value for key, value in segment.items()
-                     if key not in ("after_frame", "delay_samples", "burst_before")})
+                     if key not in ("after_frame", "delay_samples", "burst_before", "slot")})
         if isinstance(line["sync_word"], str):
             line["sync_word"] = int(line["sync_word"], 16)
         line.setdefault("lead_bits", "random")
@@ -423,7 +502,12 @@ def line_segments(chan, tx_result, n_samples, seed, block):
         tx_result["samples"] = np.concatenate([tx_result["samples"][:at], part["samples"]])
         cfg = channel_cfg(line)
         rows.append([at] + [cfg[f] for f in CFG_FIELDS])
-        events.append((at, "cfg", (ch, cfg, int(segment.get("burst_before", 0)))))
+        slot = segment.get("slot")
+        if slot is not None and int(slot) > ch:
+            raise ValueError("channel %d segment %d: a write in slot %d would follow the channel's sample "
+                             "at the line switch" % (ch, number, int(slot)))
+        events.append((at, "cfg", (ch, cfg, int(segment.get("burst_before", 0)),
+                                   None if slot is None else int(slot))))
     return events
 
 
@@ -443,7 +527,11 @@ def timeline(scenario, chans, n_samples, segment_events=()):
             ch = int(event["channel"])
             chan = dict(chans[ch])
             chan.update(event.get("settings", {}))
-            events.append((at, "cfg", (ch, channel_cfg(chan, int(event.get("enable", 1))))))
+            if isinstance(chan["sync_word"], str):
+                chan["sync_word"] = int(chan["sync_word"], 16)
+            slot = event.get("slot")
+            events.append((at, "cfg", (ch, channel_cfg(chan, int(event.get("enable", 1))), 0,
+                                       None if slot is None else int(slot))))
         elif event["type"] == "reset":
             events.append((at, "reset", int(event.get("cycles", 4))))
             if event.get("reconfigure", True):
@@ -473,9 +561,12 @@ def write_plusargs(scenario, out_dir, text=False):
                 "overrun_expected", "lock_tolerance", "lock_events", "input_error_expected",
                 "cfg_trace", "sts_sink_seed", "sts_stall_per_mille", "sts_long_stall_every",
                 "sts_long_stall_cycles", "sts_stall_until", "sts_drops_exact", "sts_check_falls_min",
-                "hazard_check", "bad_frames_max"):
+                "hazard_check", "bad_frames_max", "lock_falls", "relock_limit", "complemented_min",
+                "ready_check_through_cfg", "cfg_head_apply_min", "lock_kept"):
         if key in tb:
             args.append("+%s=%d" % (key, int(tb[key])))
+    if tb.get("cfg_input_errors"):
+        args.append("+cfg_expect=%s" % os.path.join(out_dir, "cfg_expect.txt"))
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
         handle.write(" ".join(args) + "\n")
 
@@ -503,7 +594,85 @@ def expected_from_truth(out_dir):
 def expected_from_model(out_dir):
     stim = dict(np.load(os.path.join(out_dir, "stim.npz")))
     channels = int(stim.get("block_channels", 8))
-    write_expected(os.path.join(out_dir, "expected.txt"), usher_model.run_stimulus(stim, channels=channels))
+    result = usher_model.run_stimulus(stim, channels=channels)
+    write_expected(os.path.join(out_dir, "expected.txt"), result)
+    check_model_expect(out_dir, result)
+
+
+def check_model_expect(out_dir, result):
+    """The scenario's model_expect entries, checked on the receiver model's result before any
+    simulation, so that a stimulus that no longer provokes the events it was written for
+    fails instead of passing unexercised. Each entry names a channel and optionally: records,
+    a run of consecutive status records (keys state, sync_errors, miss_count and
+    polarity_flip: the polarity differs from the record before); good_after, at least that
+    many frames with sum_ok high closing after the run's last record; low_frames, exactly
+    that many frames of the channel delivered with sum_ok low; complemented_low, exactly that
+    many of them whose words are the complement of a transmitted frame's."""
+    path = os.path.join(out_dir, "model_expect.json")
+    if not os.path.exists(path):
+        return
+    with open(path) as handle:
+        expectations = json.load(handle)
+    sent = {}
+    with open(os.path.join(out_dir, "truth.txt")) as truth:
+        for line in truth:
+            fields = line.split()
+            sent.setdefault(int(fields[1], 16), []).append([int(w, 16) for w in fields[4:4 + int(fields[3])]])
+    failures = []
+    for entry in expectations:
+        ch = int(entry["channel"])
+        epoch = result[ch]["epochs"][int(entry.get("epoch", 0))]
+        records = [dict(zip(usher_model.STATUS_FIELDS, record)) for record in epoch["status"]]
+        closes = list(zip(epoch["frames"], epoch["frame_index"]))
+        note = "model_expect channel %d:" % ch
+        pattern = entry.get("records", [])
+        if pattern:
+            start = find_records(records, pattern)
+            if start is None:
+                failures.append("channel %d: no run of status records %s" % (ch, pattern))
+                continue
+            last_index = records[start + len(pattern) - 1]["index"]
+            note += " records at boundary samples %s" % [r["index"] for r in records[start:start + len(pattern)]]
+            if "good_after" in entry:
+                good = sum(1 for (_, ok), index in closes if ok and index > last_index)
+                note += ", %d good frames after" % good
+                if good < int(entry["good_after"]):
+                    failures.append("channel %d: %d good frames after the records, %d expected" % (
+                        ch, good, int(entry["good_after"])))
+        if "low_frames" in entry:
+            count = sum(1 for (_, ok), _ in closes if not ok)
+            note += ", %d frames with sum_ok low" % count
+            if count != int(entry["low_frames"]):
+                failures.append("channel %d: %d frames with sum_ok low, %d expected" % (
+                    ch, count, int(entry["low_frames"])))
+        if "complemented_low" in entry:
+            inverted = [[w ^ 0xFFFF for w in words] for words in sent.get(ch, [])]
+            count = sum(1 for (words, ok), _ in closes if not ok and list(words) in inverted)
+            note += ", %d complemented frames with sum_ok low" % count
+            if count != int(entry["complemented_low"]):
+                failures.append("channel %d: %d complemented frames with sum_ok low, %d expected" % (
+                    ch, count, int(entry["complemented_low"])))
+        print(note)
+    if failures:
+        raise SystemExit("FAIL model_expect: " + "; ".join(failures))
+
+
+def find_records(records, pattern):
+    """Index of the first run of consecutive records that matches pattern, or None."""
+    for start in range(1, len(records) - len(pattern) + 1):
+        if all(record_matches(records[start + k], records[start + k - 1], want) for k, want in enumerate(pattern)):
+            return start
+    return None
+
+
+def record_matches(record, previous, want):
+    for key, value in want.items():
+        if key == "polarity_flip":
+            if (record["polarity"] != previous["polarity"]) != bool(value):
+                return False
+        elif record[key] != value:
+            return False
+    return True
 
 
 def main(argv):

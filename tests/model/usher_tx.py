@@ -89,12 +89,16 @@ def transmit(chan, n_samples, rng):
         first_bit = lead_bits + index * frame_bits + SYNC_BITS
         frames.append({"index": index, "payload": payload, "sum2": sum2, "sum1": sum1,
                        "first_bit": first_bit})
-        pieces.append(format_frame(sync_word, payload))
+        line_bits = format_frame(sync_word, payload)
+        line_bits = corrupt_sync(line_bits, chan.get("corrupt_sync", ()), index)
+        pieces.append(corrupt_words(line_bits, chan.get("corrupt_words", ()), index))
     bits = np.concatenate(pieces)[:n_bits]
 
     symbols = 2.0 * bits[np.floor(position).astype(np.int64)] - 1.0
     if chan.get("inverted", False):
         symbols = -symbols
+    if chan.get("phase_flips"):
+        symbols = symbols * phase_flip_signs(position, chan["phase_flips"], lead_bits, frame_bits)
     cycles = np.mod(np.arange(n_samples) * ((CARRIER_HZ + chan.get("carrier_offset_hz", 0.0)) / SAMPLE_RATE), 1.0)
     carrier = np.cos(2 * np.pi * cycles + carrier_phase)
 
@@ -117,6 +121,38 @@ def transmit(chan, n_samples, rng):
             complete.append(frame)
     return {"samples": samples, "bits": bits, "frames": complete,
             "amplitude": amplitude * scale, "sigma": sigma * scale}
+
+
+def corrupt_words(frame_bits, corruptions, index):
+    """Line errors after the formatter: each [frame index, word index, XOR mask] entry flips
+    bits of that word of that frame on the line (word 0 .. N - 1 data, N sum2, N + 1 sum1).
+    The checksums and the truth stay those of the formatted frame."""
+    for frame_index, word_index, mask in corruptions:
+        if frame_index == index:
+            start = SYNC_BITS + WORD_BITS * int(word_index)
+            frame_bits[start:start + WORD_BITS] ^= word_bits([int(mask)], WORD_BITS)
+    return frame_bits
+
+
+def corrupt_sync(frame_bits, corruptions, index):
+    """Sync-word errors on the line: each [frame index, XOR mask] entry flips the bits of that
+    frame's sync word where the 32-bit mask (an integer or a hex string, bit 31 the first bit
+    on the line) has ones."""
+    for frame_index, mask in corruptions:
+        if frame_index == index:
+            mask = int(mask, 16) if isinstance(mask, str) else int(mask)
+            frame_bits[:SYNC_BITS] ^= word_bits([mask], SYNC_BITS)
+    return frame_bits
+
+
+def phase_flip_signs(position, flips, lead_bits, frame_bits):
+    """Carrier phase steps of 180 degrees: each [frame index, bit] entry (bit 0 is the first
+    bit of that frame's sync word) turns the carrier by half a cycle where that line bit
+    starts, so the line bits from there on reach the receiver complemented, as after a Costas
+    cycle slip. Returns the +-1 factor of every sample."""
+    starts = np.sort([lead_bits + int(frame) * frame_bits + int(bit) for frame, bit in flips])
+    steps = np.searchsorted(starts, np.floor(position), side="right")
+    return np.where(steps % 2 == 1, -1.0, 1.0)
 
 
 def signal_level(level, ebn0_db, samples_per_bit):

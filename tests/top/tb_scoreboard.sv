@@ -2,16 +2,20 @@
 // channel, resynchronized after reset and after overrun drops), frames marked good against
 // the transmitted truth, lock times against the model and the requirement, BER, and m_sts
 // status records against the model's (exact with an always-ready status sink; with stalls an
-// in-order subsequence per channel whose missing records the dropped counts account for).
+// in-order subsequence per channel whose missing records the dropped counts account for), and
+// on request err_input against the model's verdict on each cfg write and lock kept through
+// other channels' cfg writes.
 module tb_scoreboard #(
     parameter integer CHANNELS = 8,
     parameter integer PHASE_W = 24,
     parameter integer MAXLEN = 256,
+    parameter integer SYNC_ERRS = 2,
     parameter integer MAX_FRAMES = 32768,
     parameter integer MAX_WORDS = 262144,
     parameter integer MAX_LOCKS = 4096,
     parameter integer MAX_EPOCHS = 16,
-    parameter integer MAX_STS = 65536
+    parameter integer MAX_STS = 65536,
+    parameter integer MAX_CFG = 1024
 ) (
     input  wire                clk,
     input  wire                rst,
@@ -24,6 +28,7 @@ module tb_scoreboard #(
     input  wire [         3:0] s_cfg_channel,
     input  wire                s_cfg_enable,
     input  wire [ PHASE_W-1:0] s_cfg_bit_rate,
+    input  wire [        31:0] s_cfg_sync_word,
     input  wire [        15:0] s_cfg_frame_len,
     input  wire                m_frm_valid,
     input  wire                m_frm_ready,
@@ -95,6 +100,45 @@ module tb_scoreboard #(
   // Frames delivered with sum_ok low that the scenario allows (-1: any number)
   integer bad_frames_max;
   reg sts_reported_drop;
+  // Lock falls (+lock_falls=1, scenarios without cfg writes or resets in operation): each
+  // fall of lock[c] pairs with the channel's LOCK-to-SCAN status record of the model, at its
+  // boundary sample up to lock_tolerance samples later; -1: nothing waiting for its pair.
+  integer lock_falls_check;
+  integer fall_index[0:SLOTS-1];
+  integer scan_index[0:SLOTS-1];
+  integer falls_matched[0:SLOTS-1];
+  // Relock: channel samples at the last fall of lock (-1: none since the last cfg write);
+  // +relock_limit=1 holds the relock to the acquisition budget.
+  integer fall_samples[0:SLOTS-1];
+  integer relock_limit_check;
+  // Frames delivered with sum_ok low that are the complement of a transmitted frame (read
+  // with the polarity before a cycle slip); +complemented_min=n asks for at least n.
+  integer complemented[0:SLOTS-1];
+  integer complemented_min;
+  // err_input against the model (+cfg_expect=file): per cfg write in stimulus order its channel
+  // and whether the model drops or rejects it. A write it rejects must raise err_input within
+  // CFG_FLAG_EDGES edges of its handshake, and every rise must follow such a write.
+  localparam integer CFG_FLAG_EDGES = 2;
+  integer cfg_expect_check;
+  reg [3:0] cfg_exp_channel[0:MAX_CFG-1];
+  reg cfg_exp_error[0:MAX_CFG-1];
+  reg [8*8-1:0] cfg_exp_action[0:MAX_CFG-1];
+  integer cfg_exp_count;
+  integer cfg_seen;
+  integer cfg_rejected_seen;
+  integer cfg_flagged;
+  reg flag_pending;
+  reg [63:0] flag_deadline;
+  reg prev_err_input;
+  // Lock kept (+lock_kept=1): lock[c] may fall only after a cfg write of channel c, and each
+  // delivered frame is the transmitted frame after the channel's previous one, except the
+  // first frame after a relock that follows a cfg write of the channel (the write may drop a
+  // frame in progress, and the line may have moved on).
+  integer lock_kept_check;
+  reg cfg_since_rise[0:SLOTS-1];
+  reg skip_allowed[0:SLOTS-1];
+  integer prev_aligned[0:SLOTS-1];
+  integer in_sequence[0:SLOTS-1];
 
   // Expected frames and lock events (model), per epoch and channel as linked lists.
   reg [3:0] exp_channel[0:MAX_FRAMES-1];
@@ -392,6 +436,71 @@ module tb_scoreboard #(
     end
   endtask
 
+  // The model's verdict on every cfg write: "C channel error action" lines, then "E".
+  task automatic read_cfg_expect;
+    integer file;
+    integer status;
+    integer ended;
+    integer field_channel;
+    integer field_error;
+    reg [8*8-1:0] field_action;
+    reg [7:0] kind;
+    begin
+      cfg_exp_count = 0;
+      file = 0;
+      if (!$value$plusargs("cfg_expect=%s", path)) report_error("no +cfg_expect= file given");
+      else file = $fopen(path, "r");
+      if (file == 0) report_error("cannot open the cfg expectation file");
+      ended = (file == 0);
+      while (!ended) begin
+        status = $fscanf(file, " %c", kind);
+        if (status != 1) begin
+          report_error("cfg expectation file ends without an E record");
+          ended = 1;
+        end else if (kind == "E") begin
+          ended = 1;
+        end else begin
+          status = $fscanf(file, "%h %d %s", field_channel, field_error, field_action);
+          if (kind != "C" || status != 3 || field_channel >= SLOTS || cfg_exp_count >= MAX_CFG) begin
+            report_error("unparsed record in the cfg expectation file");
+            ended = 1;
+          end else begin
+            cfg_exp_channel[cfg_exp_count] = field_channel[3:0];
+            cfg_exp_error[cfg_exp_count] = field_error[0];
+            cfg_exp_action[cfg_exp_count] = field_action;
+            cfg_exp_count = cfg_exp_count + 1;
+          end
+        end
+      end
+      if (file != 0) $fclose(file);
+      $display("NOTE tb_scoreboard: %0d cfg writes in the model's expectation", cfg_exp_count);
+    end
+  endtask
+
+  // A cfg handshake against the model's verdict, after note_cfg has classified it.
+  task automatic check_cfg_verdict(input integer channel);
+    begin
+      if (cfg_seen >= cfg_exp_count) begin
+        report_error("a cfg handshake beyond the cfg expectation file");
+      end else begin
+        if (cfg_exp_channel[cfg_seen] != channel)
+          report_error("a cfg handshake for another channel than the expectation file's");
+        // The scoreboard's own check (note_cfg, from the specification) and the model's agree.
+        if (channel < CHANNELS && (lock_pending[channel] != (cfg_exp_action[cfg_seen] == "enable")))
+          report_error("the scoreboard's cfg check and the receiver model's differ");
+        if (cfg_exp_error[cfg_seen]) begin
+          cfg_rejected_seen = cfg_rejected_seen + 1;
+          if (err_input === 1'b1)
+            report_error(
+                "err_input already set at a write the model rejects: its flag cannot be seen");
+          flag_pending  = 1'b1;
+          flag_deadline = cycle + CFG_FLAG_EDGES;
+        end
+      end
+      cfg_seen = cfg_seen + 1;
+    end
+  endtask
+
   // ------------------------------------------------------------------ frame checks
 
   function automatic integer expected_equal(input integer frame, input integer length,
@@ -451,6 +560,28 @@ module tb_scoreboard #(
     end
   endtask
 
+  // 1 if the received frame is the complement of one of the channel's transmitted frames.
+  function automatic integer truth_complemented(input integer channel, input integer length);
+    integer frame;
+    integer word_index;
+    integer equal;
+    begin
+      truth_complemented = 0;
+      frame = truth_first[channel];
+      while (frame >= 0 && truth_complemented == 0) begin
+        if (truth_length[frame] == length) begin
+          equal = 1;
+          for (word_index = 0; word_index < length && equal; word_index = word_index + 1) begin
+            if ((truth_words[truth_offset[frame]+word_index] ^ rx_words[word_index]) != 16'hFFFF)
+              equal = 0;
+          end
+          truth_complemented = equal;
+        end
+        frame = truth_next[frame];
+      end
+    end
+  endfunction
+
   // BER: align the frame to the nearest transmitted frame (a quarter of its bits at most).
   task automatic count_bit_errors(input integer channel, input integer length);
     integer frame;
@@ -505,8 +636,25 @@ module tb_scoreboard #(
       if (sum_ok) begin
         delivered_good[channel] = delivered_good[channel] + 1;
         check_against_truth(channel, length);
+      end else if (truth_complemented(channel, length) != 0) begin
+        complemented[channel] = complemented[channel] + 1;
       end
       count_bit_errors(channel, length);
+      if (lock_kept_check != 0) begin
+        if (truth_aligned[channel] < 0) begin
+          report_error("lock kept: a delivered frame aligns with no transmitted frame");
+        end else if (prev_aligned[channel] >= 0 && !skip_allowed[channel] &&
+                     truth_aligned[channel] != truth_next[prev_aligned[channel]]) begin
+          $display(
+              "ERROR tb_scoreboard: channel %0d lost a frame: delivered frame %0d is not the transmitted frame after the one before it",
+              channel, delivered[channel]);
+          error_count = error_count + 1;
+        end else if (prev_aligned[channel] >= 0 && !skip_allowed[channel]) begin
+          in_sequence[channel] = in_sequence[channel] + 1;
+        end
+        prev_aligned[channel] = truth_aligned[channel];
+        skip_allowed[channel] = 1'b0;
+      end
       frame = head_frame[channel];
       if (frame < 0) begin
         $display(
@@ -576,6 +724,7 @@ module tb_scoreboard #(
                               input [7:0] dropped_field);
     integer expected;
     integer skipped;
+    reg leaves_lock;
     begin
       sts_received[channel] = sts_received[channel] + 1;
       sts_total_received = sts_total_received + 1;
@@ -585,6 +734,7 @@ module tb_scoreboard #(
           sts_prev_state[channel] != STS_LOCK) begin
         sts_check_falls[channel] = sts_check_falls[channel] + 1;
       end
+      leaves_lock = (record[21:20] == STS_SCAN && sts_prev_state[channel] == STS_LOCK);
       sts_prev_state[channel] = record[21:20];
       if (!sts_stalls && dropped_field != 0 && !sts_reported_drop) begin
         $display(
@@ -606,6 +756,7 @@ module tb_scoreboard #(
         sts_skipped[channel] = sts_skipped[channel] + skipped;
         sts_skipped_sum = sts_skipped_sum + skipped;
         sts_head[channel] = sts_exp_next[expected];
+        if (leaves_lock && lock_falls_check != 0) scan_record(channel, sts_exp_index[expected]);
         if (!sts_saturated && sts_skipped_sum > sts_dropped_sum) begin
           $display(
               "ERROR tb_scoreboard: %0d status records missing in all channels at channel %0d record %0d, but the dropped counts sum to %0d",
@@ -674,13 +825,39 @@ module tb_scoreboard #(
 
   // ------------------------------------------------------------------ lock and cfg
 
-  task automatic note_cfg(input integer channel, input enable, input [PHASE_W-1:0] bit_rate,
-                          input [15:0] frame_len);
+  // Sync-word check (Configuration): with d_k the number of bits i = 0 .. 31 - k where bit i
+  // differs from bit i + k, a word is accepted only if SYNC_ERRS < d_k and
+  // d_k + k < 32 - SYNC_ERRS for every k = 1 .. 8
+  function automatic sync_word_accepted(input [31:0] word);
+    integer offset;
+    integer bit_index;
+    integer distance;
     begin
+      sync_word_accepted = 1'b1;
+      for (offset = 1; offset <= 8; offset = offset + 1) begin
+        distance = 0;
+        for (bit_index = 0; bit_index < 32 - offset; bit_index = bit_index + 1) begin
+          if (word[bit_index] != word[bit_index+offset]) distance = distance + 1;
+        end
+        if (distance <= SYNC_ERRS || distance + offset >= 32 - SYNC_ERRS) begin
+          sync_word_accepted = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // A write the block accepts as an enable starts the lock budget; a rejected one (frame
+  // length, bit rate or a sync word that fails the sync-word check) applies as a disable
+  task automatic note_cfg(input integer channel, input enable, input [PHASE_W-1:0] bit_rate,
+                          input [31:0] sync_word, input [15:0] frame_len);
+    reg sync_ok;
+    begin
+      sync_ok = sync_word_accepted(sync_word);
       lock_pending[channel] = 1'b0;
       if (channel < SLOTS) sts_prev_state[channel] = STS_SCAN;
+      if (channel < SLOTS) fall_samples[channel] = -1;
       if (channel < CHANNELS && enable && frame_len >= 1 && frame_len <= MAXLEN &&
-          bit_rate >= BIT_RATE_MIN && bit_rate <= BIT_RATE_MAX) begin
+          bit_rate >= BIT_RATE_MIN && bit_rate <= BIT_RATE_MAX && sync_ok) begin
         lock_pending[channel] = 1'b1;
         enable_cycle[channel] = cycle;
         enable_samples[channel] = sample_count[channel];
@@ -705,6 +882,8 @@ module tb_scoreboard #(
     real limit;
     begin
       lock_count[channel] = lock_count[channel] + 1;
+      if (cfg_since_rise[channel]) skip_allowed[channel] = 1'b1;
+      cfg_since_rise[channel] = 1'b0;
       dut_index = sample_count[channel] - 1;
       if (lock_pending[channel]) begin
         samples = sample_count[channel] - enable_samples[channel];
@@ -721,7 +900,24 @@ module tb_scoreboard #(
           error_count = error_count + 1;
         end
         lock_pending[channel] = 1'b0;
+      end else if (fall_samples[channel] >= 0) begin
+        // Relock after a fall to SCAN, from the boundary that ended LOCK (the end of the last
+        // missed sync word), against the same budget as an acquisition.
+        samples = sample_count[channel] - fall_samples[channel];
+        bit_periods = samples * $itor(enable_rate[channel]) / $itor(64'd1 << PHASE_W);
+        limit = ACQUIRE_BITS + LOCK_FRAMES * 16.0 * (enable_length[channel] + 4);
+        $display(
+            "FIGURE relock_time channel=%0d rate=%0d bit_periods=%0.1f limit_bit_periods=%0.1f frame_len=%0d samples=%0d scenario=%0s epoch=%0d",
+            channel, rate_bps(enable_rate[channel]), bit_periods, limit, enable_length[channel],
+            samples, scenario, epoch);
+        if (relock_limit_check != 0 && bit_periods > limit) begin
+          $display(
+              "ERROR tb_scoreboard: channel %0d relocked %0.1f bit periods after lock fell, above the budget of %0.1f",
+              channel, bit_periods, limit);
+          error_count = error_count + 1;
+        end
       end
+      fall_samples[channel] = -1;
       if (lock_events_check != 0) begin
         event_index = head_lock[channel];
         if (event_index < 0) begin
@@ -739,6 +935,60 @@ module tb_scoreboard #(
           head_lock[channel] = lock_next[event_index];
         end
       end
+    end
+  endtask
+
+  // A fall of lock[c] and the model's LOCK-to-SCAN record of channel c, whichever comes
+  // second, are checked against each other.
+  task automatic pair_fall(input integer channel);
+    begin
+      if (fall_index[channel] >= 0 && scan_index[channel] >= 0) begin
+        if (fall_index[channel] < scan_index[channel] ||
+            fall_index[channel] > scan_index[channel] + lock_tolerance) begin
+          $display(
+              "ERROR tb_scoreboard: lock[%0d] fell at channel sample %0d, the model leaves LOCK at sample %0d",
+              channel, fall_index[channel], scan_index[channel]);
+          error_count = error_count + 1;
+        end else begin
+          falls_matched[channel] = falls_matched[channel] + 1;
+        end
+        fall_index[channel] = -1;
+        scan_index[channel] = -1;
+      end
+    end
+  endtask
+
+  task automatic lock_fell(input integer channel);
+    begin
+      if (lock_kept_check != 0 && !cfg_since_rise[channel]) begin
+        $display("ERROR tb_scoreboard: lock[%0d] fell with no cfg write of channel %0d before it",
+                 channel, channel);
+        error_count = error_count + 1;
+      end
+      fall_samples[channel] = sample_count[channel];
+      if (lock_falls_check != 0) begin
+        if (fall_index[channel] >= 0) begin
+          $display(
+              "ERROR tb_scoreboard: lock[%0d] fell at channel samples %0d and %0d with no LOCK-to-SCAN record of the model between",
+              channel, fall_index[channel], sample_count[channel] - 1);
+          error_count = error_count + 1;
+        end
+        fall_index[channel] = sample_count[channel] - 1;
+        pair_fall(channel);
+      end
+    end
+  endtask
+
+  task automatic scan_record(input integer channel, input integer boundary_index);
+    begin
+      if (scan_index[channel] >= 0) begin
+        $display(
+            "ERROR tb_scoreboard: channel %0d: LOCK-to-SCAN records at samples %0d and %0d with no fall of lock[%0d] between",
+            channel, scan_index[channel], boundary_index, channel);
+        error_count = error_count + 1;
+      end
+      scan_index[channel] = boundary_index;
+      pair_fall(channel);
     end
   endtask
 
@@ -784,6 +1034,10 @@ module tb_scoreboard #(
         sts_prev_state[channel] = STS_SCAN;
         lock_pending[channel] = 1'b0;
         truth_aligned[channel] = -1;
+        fall_samples[channel] = -1;
+        fall_index[channel] = -1;
+        scan_index[channel] = -1;
+        prev_aligned[channel] = -1;
       end
       if (new_epoch >= exp_epochs)
         report_error("reset in operation beyond the epochs of the expected-frames file");
@@ -801,8 +1055,10 @@ module tb_scoreboard #(
     integer total_errors;
     integer total_check_falls;
     integer total_bad;
+    integer total_complemented;
     begin
       total_bad = 0;
+      total_complemented = 0;
       total_bits = 0;
       total_errors = 0;
       total_check_falls = 0;
@@ -839,6 +1095,31 @@ module tb_scoreboard #(
               (enable_rate[channel]) / $itor(64'd1 << PHASE_W));
           error_count = error_count + 1;
         end
+        if (relock_limit_check != 0 && fall_samples[channel] >= 0) begin
+          $display("ERROR tb_scoreboard: lock[%0d] fell and never rose again", channel);
+          error_count = error_count + 1;
+        end
+        if (lock_falls_check != 0 && fall_index[channel] >= 0) begin
+          $display(
+              "ERROR tb_scoreboard: lock[%0d] fell at channel sample %0d where the model stays in LOCK",
+              channel, fall_index[channel]);
+          error_count = error_count + 1;
+        end
+        if (lock_falls_check != 0 && scan_index[channel] >= 0) begin
+          $display(
+              "ERROR tb_scoreboard: the model leaves LOCK at channel %0d sample %0d but lock[%0d] did not fall",
+              channel, scan_index[channel], channel);
+          error_count = error_count + 1;
+        end
+        if (lock_falls_check != 0 && falls_matched[channel] > 0) begin
+          $display("FIGURE lock_falls channel=%0d matched=%0d scenario=%0s", channel,
+                   falls_matched[channel], scenario);
+        end
+        if (complemented[channel] > 0) begin
+          $display("FIGURE complemented_low channel=%0d frames=%0d scenario=%0s", channel,
+                   complemented[channel], scenario);
+        end
+        total_complemented = total_complemented + complemented[channel];
         if (delivered[channel] > 0 || sample_count[channel] > 0) begin
           $display(
               "FIGURE frames channel=%0d samples=%0d delivered=%0d good=%0d matched=%0d dropped=%0d lost_at_reset=%0d locks=%0d",
@@ -875,6 +1156,30 @@ module tb_scoreboard #(
             total_check_falls, sts_check_falls_min);
         error_count = error_count + 1;
       end
+      $display("FIGURE complemented_low all frames=%0d scenario=%0s", total_complemented, scenario);
+      if (cfg_expect_check != 0) begin
+        $display(
+            "FIGURE cfg_input_errors scenario=%0s writes=%0d expected_writes=%0d rejected_by_model=%0d flagged=%0d",
+            scenario, cfg_seen, cfg_exp_count, cfg_rejected_seen, cfg_flagged);
+        if (cfg_seen != cfg_exp_count)
+          report_error("cfg handshakes and the cfg expectation file differ in number");
+        if (flag_pending)
+          report_error("the run ended before a write the model rejects raised err_input");
+      end
+      if (lock_kept_check != 0) begin
+        for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+          $display(
+              "FIGURE lock_kept channel=%0d locks=%0d frames_in_sequence=%0d lock_at_end=%0d scenario=%0s",
+              channel, lock_count[channel], in_sequence[channel], lock_all[channel] === 1'b1,
+              scenario);
+        end
+      end
+      if (total_complemented < complemented_min) begin
+        $display(
+            "ERROR tb_scoreboard: %0d frames came out complemented with sum_ok low, the scenario expects at least %0d",
+            total_complemented, complemented_min);
+        error_count = error_count + 1;
+      end
     end
   endtask
 
@@ -900,6 +1205,18 @@ module tb_scoreboard #(
     if (!$value$plusargs("sts_check_falls_min=%d", sts_check_falls_min)) sts_check_falls_min = 0;
     if (!$value$plusargs("sts_drops_exact=%d", sts_drops_exact)) sts_drops_exact = 0;
     if (!$value$plusargs("bad_frames_max=%d", bad_frames_max)) bad_frames_max = -1;
+    if (!$value$plusargs("lock_falls=%d", lock_falls_check)) lock_falls_check = 0;
+    if (!$value$plusargs("relock_limit=%d", relock_limit_check)) relock_limit_check = 0;
+    if (!$value$plusargs("complemented_min=%d", complemented_min)) complemented_min = 0;
+    if (!$value$plusargs("lock_kept=%d", lock_kept_check)) lock_kept_check = 0;
+    cfg_expect_check = $test$plusargs("cfg_expect=");
+    cfg_seen = 0;
+    cfg_rejected_seen = 0;
+    cfg_flagged = 0;
+    flag_pending = 1'b0;
+    flag_deadline = 64'd0;
+    prev_err_input = 1'b0;
+    cfg_exp_count = 0;
     sts_dropped_sum = 0;
     sts_skipped_sum = 0;
     sts_tail_sum = 0;
@@ -928,9 +1245,19 @@ module tb_scoreboard #(
       sts_lost_at_reset[channel_index] = 0;
       sts_check_falls[channel_index] = 0;
       sts_prev_state[channel_index] = STS_SCAN;
+      fall_index[channel_index] = -1;
+      scan_index[channel_index] = -1;
+      falls_matched[channel_index] = 0;
+      fall_samples[channel_index] = -1;
+      complemented[channel_index] = 0;
+      cfg_since_rise[channel_index] = 1'b0;
+      skip_allowed[channel_index] = 1'b0;
+      prev_aligned[channel_index] = -1;
+      in_sequence[channel_index] = 0;
     end
     read_expected;
     read_truth;
+    if (cfg_expect_check != 0) read_cfg_expect;
     start_epoch(0);
   end
 
@@ -946,11 +1273,29 @@ module tb_scoreboard #(
         sample_count[s_smp_channel] = sample_count[s_smp_channel] + 1;
       end
       if (s_cfg_valid === 1'b1 && s_cfg_ready === 1'b1) begin
-        note_cfg(s_cfg_channel, s_cfg_enable, s_cfg_bit_rate, s_cfg_frame_len);
+        note_cfg(s_cfg_channel, s_cfg_enable, s_cfg_bit_rate, s_cfg_sync_word, s_cfg_frame_len);
+        if (s_cfg_channel < SLOTS) cfg_since_rise[s_cfg_channel] = 1'b1;
+        if (cfg_expect_check != 0) check_cfg_verdict(s_cfg_channel);
+      end
+      if (cfg_expect_check != 0) begin
+        if (err_input === 1'b1 && prev_err_input !== 1'b1) begin
+          if (flag_pending) begin
+            cfg_flagged  = cfg_flagged + 1;
+            flag_pending = 1'b0;
+          end else begin
+            report_error("err_input rose with no cfg write that the model rejects before it");
+          end
+        end else if (flag_pending && cycle >= flag_deadline) begin
+          report_error("a cfg write the model rejects did not raise err_input");
+          flag_pending = 1'b0;
+        end
+        prev_err_input = err_input === 1'b1;
       end
       for (channel_index = 0; channel_index < CHANNELS; channel_index = channel_index + 1) begin
         if (lock_all[channel_index] === 1'b1 && prev_lock[channel_index] !== 1'b1)
           lock_rose(channel_index);
+        else if (lock_all[channel_index] !== 1'b1 && prev_lock[channel_index] === 1'b1)
+          lock_fell(channel_index);
       end
       prev_lock = lock_all;
       if (err_overrun === 1'b1) begin
@@ -960,7 +1305,8 @@ module tb_scoreboard #(
           overrun_reported = 1'b1;
         end
       end
-      if (err_input === 1'b1 && input_error_expected == 0 && !input_reported) begin
+      if (err_input === 1'b1 && input_error_expected == 0 && cfg_expect_check == 0 &&
+          !input_reported) begin
         report_error("err_input set in a scenario that expects no input error");
         input_reported = 1'b1;
       end

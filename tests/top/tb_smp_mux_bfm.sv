@@ -1,7 +1,9 @@
 // ADC-multiplexer BFM: replays the stimulus records (samples, idle runs, cfg, reset, err_clear,
 // wait, end) in file order on s_smp, from the binary record stream (+stim_bin) or the text
 // records (+stim). Cfg records go to the config BFM and no sample moves until its handshake,
-// so cfg writes sit exactly between samples. A clocked process, so replay costs little.
+// so cfg writes sit exactly between samples; a cfg record marked "beside the stream" lets the
+// samples go on, and an err_clear record so marked drives its pin while they go on. A clocked
+// process, so replay costs little.
 module tb_smp_mux_bfm #(
     parameter integer SMP_W = 12,
     parameter integer PHASE_W = 24,
@@ -39,8 +41,15 @@ module tb_smp_mux_bfm #(
   localparam [3:0] KIND_CFG = 4'd3;
   localparam [3:0] KIND_RESET = 4'd4;
   localparam [3:0] KIND_ERR_CLEAR = 4'd5;
+  localparam [3:0] KIND_ERR_CLEAR_BESIDE = 4'd6;
   localparam [3:0] KIND_END = 4'd15;
   localparam integer CFG_WORDS = 12;
+  // A cfg record with this count goes beside the stream. The config BFM drives s_cfg_valid
+  // after the next edge and takes the handshake at the one after, so the stimulus writes such
+  // a record one stream cycle before its place: exactly that cycle's sample is ordered before
+  // the write, and the sample taken in the handshake cycle after it.
+  localparam [11:0] CFG_BESIDE = 12'd1;
+  localparam integer BESIDE_LEAD = 1;
   localparam integer ERROR_ODD_BYTES = 1;
   localparam integer ERROR_NO_END_RECORD = 2;
   localparam integer ERROR_BAD_FIELDS = 3;
@@ -52,6 +61,8 @@ module tb_smp_mux_bfm #(
   localparam integer ERROR_OPEN = 9;
   localparam integer ERROR_SMP_STALL = 10;
   localparam integer ERROR_CFG_STALL = 11;
+  localparam integer ERROR_BESIDE_ORDER = 12;
+  localparam integer ERROR_BESIDE_BUSY = 13;
 
   // Replay states. The run starts at the first clock edge that sees rst low after rst high.
   localparam [2:0] STATE_WAIT_RESET = 3'd0;
@@ -82,6 +93,14 @@ module tb_smp_mux_bfm #(
   reg [3:0] pending_channel;
   reg [11:0] pending_data;
   reg cycle_used;
+  // Beside-the-stream records: a cfg write in progress, the edges and sample transfers since
+  // its record, whether the last edge had a transfer; the edges err_clear stays high.
+  reg beside_pending;
+  integer beside_edges;
+  integer beside_transfers;
+  reg beside_last_transfer;
+  integer beside_samples_before;
+  integer clear_beside_left;
 
   integer gap_seed;
   integer gap_per_mille;
@@ -156,6 +175,18 @@ module tb_smp_mux_bfm #(
             "ERROR tb_smp_mux_bfm at record %0d: s_cfg handshake did not complete within the stall limit",
             records
         );
+        ERROR_BESIDE_ORDER:
+        $display(
+            "ERROR tb_smp_mux_bfm at record %0d: a cfg write beside the stream followed %0d samples, not %0d",
+            records,
+            beside_samples_before,
+            BESIDE_LEAD
+        );
+        ERROR_BESIDE_BUSY:
+        $display(
+            "ERROR tb_smp_mux_bfm at record %0d: a cfg or reset record while a cfg write beside the stream is in progress, or an err_clear beside the stream while one is high",
+            records
+        );
         default: $display("ERROR tb_smp_mux_bfm at record %0d: error %0d", records, code);
       endcase
       error_count = error_count + 1;
@@ -213,8 +244,9 @@ module tb_smp_mux_bfm #(
     end
   endtask
 
-  task start_cfg;
+  task start_cfg(input beside);
     begin
+      if (beside_pending) report_error(ERROR_BESIDE_BUSY);
       cfg_channel <= field_channel[3:0];
       cfg_enable <= field_enable[0];
       cfg_bit_rate <= field_bit_rate[PHASE_W-1:0];
@@ -227,9 +259,17 @@ module tb_smp_mux_bfm #(
       cfg_frame_len <= field_frame_len[15:0];
       cfg_request <= ~cfg_request;
       cfg_records = cfg_records + 1;
-      state = STATE_CFG;
-      stall_cycles = 0;
-      cycle_used = 1'b1;
+      if (beside) begin
+        // The samples go on in this cycle; the handshake is checked when it completes.
+        beside_pending = 1'b1;
+        beside_edges = 0;
+        beside_transfers = 0;
+        beside_last_transfer = 1'b0;
+      end else if (state != STATE_DONE) begin
+        state = STATE_CFG;
+        stall_cycles = 0;
+        cycle_used = 1'b1;
+      end
     end
   endtask
 
@@ -246,6 +286,7 @@ module tb_smp_mux_bfm #(
   // The pin is high for count clock edges; the edge after them sees it low and no sample.
   task start_reset(input integer count);
     begin
+      if (beside_pending) report_error(ERROR_BESIDE_BUSY);
       rst_request <= 1'b1;
       start_hold((count > 0) ? count : 1, RELEASE_RESET);
       cycle_used = 1'b1;
@@ -257,6 +298,15 @@ module tb_smp_mux_bfm #(
       err_clear <= 1'b1;
       start_hold((count > 0) ? count : 1, RELEASE_CLEAR);
       cycle_used = 1'b1;
+    end
+  endtask
+
+  // err_clear high for count edges while the samples go on.
+  task start_err_clear_beside(input integer count);
+    begin
+      if (clear_beside_left > 0) report_error(ERROR_BESIDE_BUSY);
+      err_clear <= 1'b1;
+      clear_beside_left = (count > 0) ? count : 1;
     end
   endtask
 
@@ -282,7 +332,7 @@ module tb_smp_mux_bfm #(
             fields_check(1, $fscanf(stim_file, "%d", field_count));
             if (state != STATE_DONE) start_idle(field_count);
           end
-          "C": begin
+          "C", "O": begin
             fields_check(10, $fscanf(
                          stim_file,
                          "%h %d %h %d %d %d %d %d %h %d",
@@ -297,7 +347,7 @@ module tb_smp_mux_bfm #(
                          field_sync_word,
                          field_frame_len
                          ));
-            if (state != STATE_DONE) start_cfg;
+            if (state != STATE_DONE) start_cfg(text_kind == "O");
           end
           "R": begin
             fields_check(1, $fscanf(stim_file, "%d", field_count));
@@ -306,6 +356,10 @@ module tb_smp_mux_bfm #(
           "X": begin
             fields_check(1, $fscanf(stim_file, "%d", field_count));
             if (state != STATE_DONE) start_err_clear(field_count);
+          end
+          "Y": begin
+            fields_check(1, $fscanf(stim_file, "%d", field_count));
+            if (state != STATE_DONE) start_err_clear_beside(field_count);
           end
           "E": state = STATE_DONE;
           default: report_error(ERROR_UNKNOWN_TEXT_RECORD);
@@ -349,10 +403,11 @@ module tb_smp_mux_bfm #(
               field_carrier_kf = cfg_buffer[8];
               field_sync_word = {cfg_buffer[9], cfg_buffer[10]};
               field_frame_len = cfg_buffer[11];
-              if (state != STATE_DONE) start_cfg;
+              if (state != STATE_DONE) start_cfg(word[11:0] == CFG_BESIDE);
             end
             KIND_RESET: start_reset(word[11:0]);
             KIND_ERR_CLEAR: start_err_clear(word[11:0]);
+            KIND_ERR_CLEAR_BESIDE: start_err_clear_beside(word[11:0]);
             KIND_END: state = STATE_DONE;
             default: report_error(ERROR_UNKNOWN_KIND);
           endcase
@@ -421,6 +476,12 @@ module tb_smp_mux_bfm #(
     pending_channel = 4'd0;
     pending_data = 12'd0;
     cycle_used = 1'b0;
+    beside_pending = 1'b0;
+    beside_edges = 0;
+    beside_transfers = 0;
+    beside_last_transfer = 1'b0;
+    beside_samples_before = 0;
+    clear_beside_left = 0;
     state = STATE_WAIT_RESET;
     if (!$value$plusargs("gap_seed=%d", gap_seed)) gap_seed = 1;
     if (!$value$plusargs("gap_per_mille=%d", gap_per_mille)) gap_per_mille = 0;
@@ -440,6 +501,24 @@ module tb_smp_mux_bfm #(
   end
 
   always @(posedge clk) begin
+    if (clear_beside_left > 0) begin
+      clear_beside_left = clear_beside_left - 1;
+      if (clear_beside_left == 0) err_clear <= 1'b0;
+    end
+    if (beside_pending) begin
+      if (cfg_done === cfg_request) begin
+        // The handshake was at the previous edge: the samples taken at the edges before it
+        // are ordered before the write.
+        beside_pending = 1'b0;
+        beside_samples_before = beside_transfers - beside_last_transfer;
+        if (beside_samples_before != BESIDE_LEAD) report_error(ERROR_BESIDE_ORDER);
+      end else begin
+        beside_edges = beside_edges + 1;
+        beside_last_transfer = s_smp_valid === 1'b1 && s_smp_ready === 1'b1;
+        beside_transfers = beside_transfers + beside_last_transfer;
+        if (beside_edges >= STALL_LIMIT) report_error(ERROR_CFG_STALL);
+      end
+    end
     case (state)
       STATE_WAIT_RESET: if (rst === 1'b1) state = STATE_WAIT_RELEASE;
       STATE_WAIT_RELEASE: begin
@@ -469,6 +548,11 @@ module tb_smp_mux_bfm #(
         end
       end
       default: begin
+        if (!done && beside_pending) begin
+          // The stream ended before the write beside it was taken.
+          report_error(ERROR_CFG_STALL);
+          beside_pending = 1'b0;
+        end
         if (!done) begin
           s_smp_valid <= 1'b0;
           rst_request <= 1'b0;

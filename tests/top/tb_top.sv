@@ -320,6 +320,7 @@ module tb_top;
       .s_cfg_channel(s_cfg_channel),
       .s_cfg_enable(s_cfg_enable),
       .s_cfg_bit_rate(s_cfg_bit_rate),
+      .s_cfg_sync_word(s_cfg_sync_word),
       .s_cfg_frame_len(s_cfg_frame_len),
       .m_frm_valid(m_frm_valid),
       .m_frm_ready(m_frm_ready),

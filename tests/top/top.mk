@@ -40,7 +40,7 @@ $(TOP_BUILD)/%/expected.txt: $(ROOT)/tests/cases/top_%.json $(TOP_MODEL)
 .PRECIOUS: $(TOP_BUILD)/%/expected.txt
 
 TESTS += top_smoke top_smoke_icarus top_acceptance top_reset top_sync_in_payload top_full_rate \
-	top_one_channel
+	top_one_channel top_max_length
 
 $(RESULTS)/top_smoke.status: $(TOP_VERILATOR) $(TOP_BUILD)/smoke/expected.txt
 	@$(RUN_TEST) top_smoke $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/smoke/plusargs.txt) \
@@ -62,6 +62,13 @@ $(RESULTS)/top_sync_in_payload.status: $(TOP_VERILATOR) $(TOP_BUILD)/sync_in_pay
 	@$(RUN_TEST) top_sync_in_payload $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/sync_in_payload/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,sync_in_payload)
 
+# Cycle slips (180 degree carrier steps after LOCK), sync-word errors, flywheel frames and
+# MISS_LIMIT: eight channels at 32 and 64 kbit/s.
+TESTS += top_slip_and_misses
+$(RESULTS)/top_slip_and_misses.status: $(TOP_VERILATOR) $(TOP_BUILD)/slip_and_misses/expected.txt
+	@$(RUN_TEST) top_slip_and_misses $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/slip_and_misses/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,slip_and_misses)
+
 # CHANNELS = 16: sixteen channels fill the block, one sample in every clock cycle.
 $(RESULTS)/top_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/full_rate/expected.txt
 	@$(RUN_TEST) top_full_rate $(TOP_BUILD)/obj_16/Vtb_top $$(cat $(TOP_BUILD)/full_rate/plusargs.txt) \
@@ -71,3 +78,15 @@ $(RESULTS)/top_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/full_r
 $(RESULTS)/top_one_channel.status: $(TOP_BUILD)/obj_1/Vtb_top $(TOP_BUILD)/one_channel/expected.txt
 	@$(RUN_TEST) top_one_channel $(TOP_BUILD)/obj_1/Vtb_top $$(cat $(TOP_BUILD)/one_channel/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,one_channel)
+
+# Frames of MAXLEN words: eight channels at 32 and 64 kbit/s with N = 256.
+$(RESULTS)/top_max_length.status: $(TOP_VERILATOR) $(TOP_BUILD)/max_length/expected.txt
+	@$(RUN_TEST) top_max_length $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/max_length/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,max_length)
+
+# CHANNELS = 16 at full rate with cfg writes in operation: s_smp_ready and s_cfg_ready checked
+# against the issue stage's rules through every write.
+TESTS += top_cfg_full_rate
+$(RESULTS)/top_cfg_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/cfg_full_rate/expected.txt
+	@$(RUN_TEST) top_cfg_full_rate $(TOP_BUILD)/obj_16/Vtb_top $$(cat $(TOP_BUILD)/cfg_full_rate/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,cfg_full_rate)
