@@ -23,8 +23,9 @@ them), drives every input freely after a reset, constrains only what the unit's 
 guarantee (stated in the harness as ``assume``), and states the properties against a
 reference written from the specification. The proofs run in prove mode: ABC's PDR engine
 (property-directed reachability, an inductive method that finds its own strengthening
-invariant) for the clocked units, k-induction (``smtbmc``) for the frame synchronizer. The
-designs are proved as they are, latch-based clock gates included: the ``multiclock`` mode
+invariant) for the clocked units, k-induction (``smtbmc``) for the frame synchronizer and
+for the frame buffer and frame out at more than one channel (1.2). The designs are proved
+as they are, latch-based clock gates included: the ``multiclock`` mode
 of SymbiYosys models the clock as a signal that toggles in every solver step
 (``tests/formal/formal_clock_toggle.v``). A proof passes only on SymbiYosys' own ``DONE
 (PASS)``; a failed property, an engine that ends undecided or with an error, and the
@@ -38,21 +39,26 @@ Verilator in every test that binds it (the top-level tests bind all checkers).
 Parameters. The properties below do not depend on the number of channels or the frame
 length, so the proofs use small legal values: CHANNELS = 3 for the control path (two
 channels besides the top one of the range, and twelve channel numbers at or above
-CHANNELS), CHANNELS = 1 and MAXLEN = 2 for the frame buffer and frame out, MAXLEN = 2 with
-the default SYNC_ERRS = 2 and MISS_LIMIT = 3 for the frame synchronizer, and DEPTH = 1, 2,
-3 and 4 for the FIFO module (3 is not a power of two, so the pointer wrap differs). The
-frame buffer and frame out were also run at CHANNELS = 2: PDR did not finish within 15
-minutes, so those runs are not part of the target. With one channel the proofs do not
-cover the selection of a channel's page state by the word's channel number and two
-channels' words sharing the write queue and the descriptor FIFO; the frame-buffer and
-pipeline checkers check those in Verilator at 1, 8 and 16 channels.
+CHANNELS), CHANNELS = 1 and MAXLEN = 2 for the frame buffer and frame out (PDR) and again
+at CHANNELS = 2 (MAXLEN = 2 and 5), 3 and 8 (MAXLEN = 5) by k-induction (1.2), MAXLEN = 2
+with the default SYNC_ERRS = 2 and MISS_LIMIT = 3 for the frame synchronizer, CHANNELS = 1
+at SYNC_ERRS = 0, 2 and 7 for the sync-word check (1.3), and
+DEPTH = 1, 2, 3 and 4 for the FIFO module (3 is not a power of two, so the pointer wrap
+differs). From two channels on, the frame-buffer and frame-out proofs cover the selection
+of a channel's page state by the word's channel number, the channel bits of the RAM
+address, and the words and descriptors of several channels sharing the write queue and the
+descriptor FIFO; the frame-buffer and pipeline checkers also check those in Verilator at
+1, 8 and 16 channels. CHANNELS = 16, the top of the range, is not proved.
 
 1.1 Properties
 --------------
 
-Result (``make formal``): all 8 proofs pass, in 131 s for the target on this machine with
-other jobs running, 37 s in a later run with a lighter load (in the first: frame out 130 s,
-control path 99 s, frame buffer 86 s, the others 4 to 20 s). The SVA twin column names
+Result (``make formal``): all 19 proofs pass. With ``JOBS=3``, on this 8-core machine while
+other jobs kept its load average between 9 and 10, the target took 321 s (733 s of
+processor time): control path 234 s, frame out at 8 channels 210 s, frame buffer at 8
+channels 82 s, sync-word check at SYNC_ERRS = 7 68 s, frame out at one channel 39 s, the
+other fourteen 1 to 24 s (sync-word check at SYNC_ERRS = 0 and 2: 4 and 8 s). The SVA twin
+column names
 the concurrent assertion of the bound checker that states the same property in Verilator
 (checker file, assertion).
 
@@ -83,13 +89,25 @@ usher_cfg_store     cfg_apply_only_allowed               apply only of a held wr
                                                                                                               usher_cfg_store_checker: a_hold_until_allowed
 usher_cfg_store     cfg_ready_while_empty,               s_cfg_ready high exactly while the holding register  a_cfg_ready_while_empty, a_cfg_hold_as_specified
                     cfg_hold_as_specified                is empty (after the first cycle); the held write
-                                                         is the last accepted one of a channel in range
+                                                         is the last accepted one of a channel in range,
+                                                         with its checked enable (the write's enable and
+                                                         the check of frame length, bit-rate word and
+                                                         sync word)
 usher_cfg_store     cfg_error_flag                       cfg_error exactly at a write of a bad channel or a   a_cfg_error_flag
-                                                         rejected enable (frame length, bit-rate word)
+                                                         rejected enable (frame length, bit-rate word, or a
+                                                         sync word with d_k <= SYNC_ERRS or d_k + k >= 32 -
+                                                         SYNC_ERRS at some k = 1 .. 8, d_k counted bit by
+                                                         bit in the reference), for six fixed sync words
+                                                         (1.3)
 usher_cfg_store     cfg_enables,                         enables follow the applied writes; a rejected write  a_cfg_enables, a_cfg_rejected_left_disabled
                     cfg_rejected_left_disabled           leaves its channel disabled
 usher_cfg_store     cfg_restart_flags                    restart flag set at the apply, cleared when the      a_cfg_restart_flags
                                                          channel's next sample enters P1
+usher_cfg_store     sync_error_flag (formal_sync_check)  at a handshake of a write to a channel in range,     a_cfg_error_flag
+                                                         with a legal frame length and bit-rate word,
+                                                         cfg_error exactly for an enabling write whose
+                                                         sync word fails the sync-word check, for every
+                                                         32-bit word, at SYNC_ERRS = 0, 2 and 7 (1.3)
 usher_frame_sync    fs_no_change_without_bit             the state changes only on a bit                      usher_frame_sync_checker: a_fs_no_change_without_bit
 usher_frame_sync    fs_scan_exits_to_check,              legal transitions only (SCAN to CHECK, CHECK to      a_fs_legal_transition
                     fs_check_exits_to_verify_or_scan,    VERIFY or SCAN, VERIFY to LOCK or SCAN, LOCK to
@@ -107,14 +125,19 @@ usher_frame_sync    fs_frame_boundary, fs_sync_errors    frame_boundary and its 
 usher_frame_sync    fs_bit_count_in_frame,               the frame counter equals a reference counter and     a_fs_bit_count_in_frame
                     fs_position_inside_frame             stays inside the frame
 usher_frame_sync    fs_lock_flag, fs_words_only_in_lock  lock follows LOCK; word events only in LOCK          a_fs_lock_flag, a_fs_words_only_in_lock
+usher_frame_sync    fs_frame_close, fs_frame_confirmed,  a frame closes exactly at a LOCK boundary,           a_fs_frame_close, a_fs_close_confirmed,
+                    fs_close_not_on_word,                confirmed only by a match in its polarity, never on  a_fs_close_not_on_word,
+                    fs_good_close_confirmed              a word event; sum_ok only at a confirmed close with  a_fs_good_close_confirmed
+                                                         matched checksum words
 usher_frame_buffer  fb_page_states                       the page states equal the specification's page       usher_frame_buffer_checker: FBCHK page checks
                                                          table (reference)                                    (immediate assertions)
 usher_frame_buffer  fb_word_never_for_full_page          no word is queued for a FULL page                    usher_frame_buffer_ref_checker:
                                                                                                               a_fb_word_never_for_full_page
 usher_frame_buffer  fb_frame_dropped_whole,              a frame that finds no free page at its word 0 gets   a_fb_frame_dropped_whole;
                     fb_overrun_at_drop,                  no word and no descriptor, and sets overrun; every   usher_frame_buffer_checker: FBCHK_DROP_WHOLE
-                    fb_words_of_taken_frames_only,       other data word goes to its frame's page, and every
-                    fb_commit_whole_frames               frame not dropped or released is committed
+                    fb_words_of_taken_frames_only,       other data word is queued at the address {its
+                    fb_commit_whole_frames               channel, its frame's page, its word index}, and
+                                                         every frame not dropped or released is committed
 usher_frame_buffer  fb_desc_fifo_no_overflow,            the descriptor FIFO is never pushed while full; it   usher_frame_buffer_checker: desc_no_overflow,
                     fb_desc_count_within_pages           never holds more descriptors than FULL pages         FBCHK_DESC_OVERFLOW (immediate)
 usher_frame_out     fo_first_once, fo_frame_length       first exactly on word 0 and once per frame, last     usher_pipeline_checker: a_first_opens_frame,
@@ -139,11 +162,14 @@ usher_fifo          fifo_head_in_order                   the head is the oldest 
 
 Assumptions (environment of each harness):
 
-* control path: none beyond the reset at the start; s_smp and s_cfg are free in every
-  cycle (sources that break the valid/ready rule included).
+* control path: the reset at the start, and s_cfg_sync_word one of six fixed words (1.3);
+  s_smp and the other s_cfg fields are free in every cycle (sources that break the
+  valid/ready rule included).
+* sync-word check: none; any register state, every input free.
 * frame synchronizer: the channel's sync word and frame length (1 .. MAXLEN) held.
-* frame buffer: word events in the order of the specification per channel (data words,
-  sum2, sum1), at any timing, channel numbers in range, frame lengths held, no cfg release
+* frame buffer: word events per channel in the order of the specification: data words
+  0 .. N - 1, one event without data (sum2 and sum1 change nothing in the frame buffer, so
+  one stands for both), then the frame's end event (its close); at any timing, channel numbers in range, frame lengths held, no cfg release
   of a channel in the cycle of its own word (the apply waits for its samples); a reader
   that takes one descriptor at a time, reads at any time and frees that frame's page. The
   write queue may fill (words at any timing): the reference then drops the frame as the
@@ -155,7 +181,7 @@ Assumptions (environment of each harness):
 * FIFO: none.
 
 What the unit proofs do not cover: the write of a queued word into the RAM can meet a
-FULL page only if the write queue has not drained before the frame's sum1 word, which the
+FULL page only if the write queue has not drained before the frame's close, which the
 specification excludes by timing (a channel's words are at least 8,729 cycles apart); the
 frame-buffer proof takes words at any timing, so it proves the queued-word form
 (``fb_word_never_for_full_page``) and the RAM-write form stays a Verilator assertion
@@ -165,7 +191,112 @@ formal harnesses are checked against deliberate test bugs in copies of the RTL o
 hand, not by a make target: one fault each in the issue stage (hazard window one stage
 short), the cfg store (apply without the allowed flag), the frame synchronizer (miss
 limit, CHECK to LOCK), the FIFO (ready from the old level), the frame buffer (page
-choice) and frame out (page free without the sink) made their proofs fail.
+choice) and frame out (page free without the sink) made their proofs fail; those of the
+multi-channel proofs are listed in 1.2.
+
+1.2 Frame buffer and frame out at several channels
+--------------------------------------------------
+
+PDR closes the one-channel proofs by itself but not the larger ones: run again on this
+RTL, the frame-buffer proof at CHANNELS = 2 ended at the 900 s limit, and the frame-out
+proof took 132 s at 2 channels and 742 s at 3. The runs ``frame_buffer_<task>`` and
+``frame_out_<task>`` of ``make formal`` (``frame_buffer_channels.sby`` and
+``frame_out_channels.sby``, tasks ``ch2_len2``, ``ch2_len5``, ``ch3_len5``, ``ch8_len5``
+for CHANNELS and MAXLEN) prove the same harnesses by k-induction (``smtbmc``, base case and
+induction step of 6 solver steps, that is 3 clock cycles; bitwuzla for the frame buffer,
+yices for frame out), which is a complete proof, not a bounded one. Invariants written in
+the harnesses make the property set inductive. Each is asserted and proved with the
+properties, never assumed, in every run of the unit, the one-channel PDR runs included.
+They relate the design's registers to the harness's reference registers, which exist only
+in the proof, so they have no SVA twin; their FIFO-state parts restate the level checks of
+usher_fifo_checker.
+
+==========================  ==============================================================
+invariant (harness)         what it states
+==========================  ==============================================================
+fb_inv_desc_fifo_state,     pointers, level, registered ready and valid of the descriptor
+fb_inv_write_queue_state    FIFO agree; level, ready and valid of the write queue agree
+fb_inv_desc_entries         every descriptor in the FIFO names a channel in range and
+                            that channel's frame length
+fb_inv_page_holders         every FULL page is named exactly once, by a descriptor in the
+                            FIFO or by the reader; no other page is named
+fb_inv_channels             per channel: the word counter stays inside the frame; a page
+                            is in FILL exactly while a frame that was not dropped is
+                            written, at most one, and it is the reference's fill page;
+                            the drop state equals the reference's
+fo_inv_prefetch_fifo_state  pointers, level, ready and valid of the prefetch FIFO agree;
+                            its level plus the read in flight is at most its depth
+fo_inv_stream               the words read and not yet taken (output register, prefetch
+                            entries, read in flight) belong to pages out, carry their
+                            frame's flags and follow in frame order; a page whose last
+                            word is among them appears nowhere after it; the read stage
+                            continues their last frame or starts a new one at word 0;
+                            every page out has a length of 1 .. MAXLEN
+fo_inv_in_frame             inside a frame m_frm_valid is high, after a stall too
+                            (stronger than fo_no_gap_while_ready), and the reference's
+                            frame page and word count are those of the word on m_frm
+fo_inv_prefetch_lead        while m_frm holds a word that is not its frame's last, the
+                            next word is in the prefetch FIFO and the one after it in the
+                            FIFO or in flight; while m_frm is empty, the FIFO holds at
+                            most one word and the word after it is in flight
+==========================  ==============================================================
+
+Deliberate test bugs, applied by hand to copies of the RTL and run against these proofs
+(not a make target): a page free that ignores the channel (another channel's free opens
+this channel's FULL page) fails the frame-buffer proof at 2 channels, with a counterexample
+at step 15, and passes the one-channel proof; RAM write addresses with another channel's
+bits fail it at 2 channels. In frame out, a free always of channel 0 and read addresses
+with wrong channel bits fail at 2 channels; reads held to two words in the prefetch FIFO
+and every read of a frame waiting for an empty write queue fail fo_inv_prefetch_lead (with
+the invariants removed, the first fails fo_no_gap_while_ready at step 15).
+
+What these proofs do not cover: CHANNELS = 16 and channel counts other than 1, 2, 3 and 8;
+MAXLEN other than 2 and 5 (the properties do not depend on the size; the default 256 has a
+full power-of-two page, as 2 does); frame data through the write queue and the RAM (the
+frame-buffer harness writes constant data and no property reads the RAM; frame out sees
+words from a RAM model that holds each word's address); the two units connected (each
+harness assumes what the other guarantees).
+
+1.3 Sync-word check
+-------------------
+
+The check of an enabling cfg write's sync word (specification, Configuration, Sync-word
+check) is eight popcount comparisons of a 32-bit input. With the sync word free in the
+control-path harness, PDR proved them equal to the harness's bit-by-bit reference in every
+step, and the control-path proof took 416 to 600 s in ``make formal`` on the loaded
+machine. The two are now proved apart:
+
+* Control path (``ctrl.sby``): ``s_cfg_sync_word`` is assumed to be one of six fixed words,
+  and the reference function still decides cfg_error and the held enable for them:
+  0x1ACFFC1D and 0xFE6B2840 (accepted), 0x0000FFFF (d_1 = 1 <= SYNC_ERRS), 0x55555555
+  (d_1 + 1 = 32), 0x33333333 (d_4 = 0) and 0x0B0B0B3B, which fails only at k = 8 (d_1 ..
+  d_8 = 15, 16, 14, 17, 13, 14, 13, 2; d_8 = SYNC_ERRS). The control properties (ordering,
+  apply, ready, restart, error flag) are proved as before. The words cover both verdicts
+  and each way of failing, not every boundary of the comparisons. The ``ctrl`` run of
+  ``make formal``'s rule, started alone, took 107 s; in the whole target, 234 s (above).
+* Sync-word check (``sync_check.sby``, harness ``formal_sync_check.sv``, runs
+  ``sync_check_errs0``, ``_errs2`` and ``_errs7``): usher_cfg_store at CHANNELS = 1, every
+  input free, any register state. At a handshake of a write to a channel in range with a
+  legal frame length and bit-rate word, cfg_error equals the write's enable and not the
+  reference's verdict, for every 32-bit word. The property is combinational at the
+  handshake (cfg_error is a function of the inputs and s_cfg_ready), so one solver step
+  from any state is complete for it. The run is in prove mode with depth 1 (smtbmc with
+  bitwuzla: base case and induction step of one step each).
+
+Engines tried by hand (sby on this harness, not a make target) at SYNC_ERRS = 2 with depth
+2: smtbmc bitwuzla 16 s, smtbmc yices 19 s,
+abc pdr 89 s; at SYNC_ERRS = 7, bitwuzla 82 s and yices 94 s at depth 2, and 51 s and 74 s
+at depth 1 (load average 9 to 12). Bitwuzla at depth 1 is used.
+
+Deliberate test bugs, applied by hand to copies of the RTL (not a make target): the lower
+bound taken as SYNC_ERRS <= d_k, the check ended at k = 7, the upper limit one higher
+(d_k + k < 33 - SYNC_ERRS), and a third-level popcount adder input that drops its top bit
+each fail sync_error_flag at SYNC_ERRS = 0 and 2. The first two also fail the control-path
+proof (PDR found the failed property in 6 s and 13 s; the run then ends in ``DONE (ERROR)``,
+as SymbiYosys fails to write the counterexample, which ``make formal`` reports as FAIL); the
+third passes it, as none of the six words sits at that boundary. A fault that drops the
+top bit of a last-level adder input passes the sync-word check proof and is equivalent
+there: the k top bits of the mismatch word are zero, so that half never counts 16.
 
 2. make coverage
 ================
@@ -266,6 +397,9 @@ cp_err_cfg_frame_len_zero        886        enabling cfg write with frame length
 cp_err_cfg_frame_len_long        1,787      enabling cfg write with frame length above MAXLEN
 cp_err_cfg_rate_low              1,053      enabling cfg write with a rate word below BIT_RATE_MIN
 cp_err_cfg_rate_high             2,252      enabling cfg write with a rate word above BIT_RATE_MAX
+cp_err_cfg_sync_same_limit       not run    enabling cfg write, sync word of d_k <= SYNC_ERRS at a k
+cp_err_cfg_sync_inverted_limit   not run    enabling cfg write, sync word of d_k + k >= 32 - SYNC_ERRS
+cp_err_cfg_sync_beyond_first     not run    enabling cfg write, sync word passing k = 1, failing at a k >= 2
 cp_cfg_disable_write             1,760      cfg write that disables a channel
 cp_overrun_drop                  1          frame dropped whole for lack of a free page
 cp_cfg_apply_deferred_in_flight  939        held cfg write waits for a sample of its channel in flight
@@ -276,6 +410,11 @@ cp_status_record_dropped         5          status record with a nonzero dropped
 cp_back_to_back_frames           6          first word right after another frame's last word
 cp_sink_stall_mid_frame          129        sink stall inside a frame
 ===============================  =========  ==========================================================
+
+The three ``cp_err_cfg_sync_`` points (the sync-word check at k = 1 .. 8, Configuration)
+are newer than the last ``make coverage`` run, so their sums are not measured; in coverage
+builds of unit_cfg_store and unit_ctrl_bind alone (the rules of ``make coverage``, two of
+its 30 runs) they were hit 304, 222 and 284 times.
 
 Most counts come from the unit benches, which drive these cases on purpose; the overrun
 drop is hit once, in unit_ctrl_bind, so the plan's point is met with no margin: no other
@@ -339,7 +478,7 @@ d15  usher_dco           75    datapath  unit_dco           killed (sine table)
 clear where a frame is dropped. It is equivalent: the drop state is set only when its
 channel has no page in FILL (a data word 0 without an open page, or with the write queue
 full, takes none and releases a FILL page; a word lost to a full write queue releases its
-page), and both of its uses, queueing a data word and committing at the sum1 word, also
+page), and both of its uses, queueing a data word and committing at the frame close, also
 require a page in FILL. The frame-buffer proof of ``make formal`` passes on the mutated
 copy and fails a control fault that sets the drop state at a taken word 0. An eqy run with
 the drop register unmatched passed that control fault as well, so eqy gave no evidence and

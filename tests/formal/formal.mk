@@ -43,10 +43,19 @@ formal_sby_frame_out_ch3_len5 := frame_out_channels.sby
 formal_task_frame_out_ch3_len5 := ch3_len5
 formal_sby_frame_out_ch8_len5 := frame_out_channels.sby
 formal_task_frame_out_ch8_len5 := ch8_len5
+# The sync-word check of usher_cfg_store over every 32-bit word, at SYNC_ERRS = 0, 2 and 7
+SYNC_CHECK_TASKS := errs0 errs2 errs7
+FORMAL_RUNS += $(addprefix sync_check_,$(SYNC_CHECK_TASKS))
+formal_sby_sync_check_errs0 := sync_check.sby
+formal_task_sync_check_errs0 := errs0
+formal_sby_sync_check_errs2 := sync_check.sby
+formal_task_sync_check_errs2 := errs2
+formal_sby_sync_check_errs7 := sync_check.sby
+formal_task_sync_check_errs7 := errs7
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.v $(FORMAL_DIR)/*.sby) \
-    $(ROOT)/tests/checkers/usher_issue_model.sv $(RTL_SOURCES) $(RTL_INCDIR)/usher_defs.vh
+    $(ROOT)/tests/checkers/usher_issue_model.sv $(RTL_SOURCES) $(wildcard $(RTL_INCDIR)/*.vh)
 
 .PHONY: formal
 formal:

@@ -1,12 +1,13 @@
 // Formal harness of the control path: usher_cfg_store and usher_issue connected as
-// usher_demod connects them, free s_smp and s_cfg inputs, the issue-stage reference model
-// (tests/checkers/usher_issue_model.sv) and reference enables and restart flags written from
-// the specification (Issue stage, Configuration).
+// usher_demod connects them, free s_smp and s_cfg inputs (the sync word from a fixed set),
+// the issue-stage reference model (tests/checkers/usher_issue_model.sv) and reference
+// enables and restart flags written from the specification (Issue stage, Configuration).
 module formal_ctrl #(
     parameter CHANNELS = 3,
     parameter SMP_W = 8,
     parameter PHASE_W = 20,
-    parameter MAXLEN = 4
+    parameter MAXLEN = 4,
+    parameter SYNC_ERRS = 2
 ) (
     input clk,
     input rst,
@@ -39,6 +40,7 @@ module formal_ctrl #(
   wire s_cfg_ready;
   wire cfg_hold;
   wire [3:0] cfg_hold_channel;
+  wire cfg_hold_enable;
   wire cfg_accepted;
   wire cfg_apply_allowed;
   wire apply_valid;
@@ -56,8 +58,9 @@ module formal_ctrl #(
 
   usher_cfg_store #(
       .CHANNELS(CHANNELS),
-      .PHASE_W (PHASE_W),
-      .MAXLEN  (MAXLEN)
+      .PHASE_W  (PHASE_W),
+      .MAXLEN   (MAXLEN),
+      .SYNC_ERRS(SYNC_ERRS)
   ) u_cfg_store (
       .clk              (clk),
       .rst              (rst),
@@ -78,6 +81,7 @@ module formal_ctrl #(
       .issue_channel    (issue_channel),
       .cfg_hold         (cfg_hold),
       .cfg_hold_channel (cfg_hold_channel),
+      .cfg_hold_enable  (cfg_hold_enable),
       .cfg_accepted     (cfg_accepted),
       .apply_valid      (apply_valid),
       .apply_channel    (apply_channel),
@@ -108,6 +112,7 @@ module formal_ctrl #(
       .restart_flags    (restart_flags),
       .cfg_hold         (cfg_hold),
       .cfg_hold_channel (cfg_hold_channel),
+      .cfg_hold_enable  (cfg_hold_enable),
       .cfg_accepted     (cfg_accepted),
       .cfg_apply_allowed(cfg_apply_allowed),
       .issue_valid      (issue_valid),
@@ -145,6 +150,7 @@ module formal_ctrl #(
       .restart_flags    (restart_flags),
       .cfg_hold         (cfg_hold),
       .cfg_hold_channel (cfg_hold_channel),
+      .cfg_hold_enable  (cfg_hold_enable),
       .cfg_accepted     (cfg_accepted),
       .ready            (model_ready),
       .bad_channel      (model_bad_channel),
@@ -210,8 +216,28 @@ module formal_ctrl #(
   // enables and restart flags that its apply leaves.
   wire cfg_handshake = s_cfg_valid && s_cfg_ready;
   wire cfg_in_range = s_cfg_channel < CHANNELS;
+  // Sync-word check: with d_k = popcount(S[31-k:0] xor S[31:k]), counted bit by bit, a word
+  // is accepted only if SYNC_ERRS < d_k and d_k + k < 32 - SYNC_ERRS for every k = 1 .. 8
+  function automatic sync_word_accepted(input [31:0] word);
+    integer offset;
+    integer bit_index;
+    integer distance;
+    begin
+      sync_word_accepted = 1'b1;
+      for (offset = 1; offset <= 8; offset = offset + 1) begin
+        distance = 0;
+        for (bit_index = 0; bit_index < 32 - offset; bit_index = bit_index + 1) begin
+          distance = distance + (word[bit_index] ^ word[bit_index+offset]);
+        end
+        if ((distance <= SYNC_ERRS) || (distance + offset >= 32 - SYNC_ERRS)) begin
+          sync_word_accepted = 1'b0;
+        end
+      end
+    end
+  endfunction
+  wire cfg_sync_word_ok = sync_word_accepted(s_cfg_sync_word);
   wire cfg_settings_ok = (s_cfg_frame_len >= 1) && (s_cfg_frame_len <= MAXLEN) &&
-      (s_cfg_bit_rate >= RATE_MIN) && (s_cfg_bit_rate <= RATE_MAX);
+      (s_cfg_bit_rate >= RATE_MIN) && (s_cfg_bit_rate <= RATE_MAX) && cfg_sync_word_ok;
   reg ref_hold_reg;
   reg [3:0] ref_hold_channel_reg;
   reg ref_hold_enable_reg;
@@ -261,6 +287,19 @@ module formal_ctrl #(
     if (!reset_done) assume (rst);
   end
 
+  // The sync word takes one of six fixed words, so that the solver does not prove the eight
+  // popcount comparisons of the check equal to the reference in every step; the check over
+  // every 32-bit word is proved by the sync-check proof (formal_sync_check.sv). Here the
+  // reference function still decides the error flag and the held enable for these words:
+  // two accepted, and rejected by d_1 = 1 (0x0000FFFF), by d_1 + 1 = 32 (0x55555555), by
+  // d_4 = 0 (0x33333333) and only at k = 8, by d_8 = SYNC_ERRS = 2 (0x0B0B0B3B, d_1 .. d_7 =
+  // 15, 16, 14, 17, 13, 14, 13).
+  always @* begin
+    assume ((s_cfg_sync_word == 32'h1ACFFC1D) || (s_cfg_sync_word == 32'hFE6B2840) ||
+        (s_cfg_sync_word == 32'h0000FFFF) || (s_cfg_sync_word == 32'h55555555) ||
+        (s_cfg_sync_word == 32'h33333333) || (s_cfg_sync_word == 32'h0B0B0B3B));
+  end
+
   wire check = reset_done && !rst;
 
   // usher_issue
@@ -293,7 +332,8 @@ module formal_ctrl #(
   assert property (@(posedge clk) !check || (s_cfg_ready == (!cfg_hold && !first_cycle_reg)));
   cfg_hold_as_specified :
   assert property (@(posedge clk)
-      !check || ((cfg_hold == ref_hold_reg) && (!cfg_hold || (cfg_hold_channel == ref_hold_channel_reg))));
+      !check || ((cfg_hold == ref_hold_reg) && (!cfg_hold || ((cfg_hold_channel == ref_hold_channel_reg) &&
+      (cfg_hold_enable == ref_hold_enable_reg)))));
   cfg_error_flag :
   assert property (@(posedge clk)
       !check || (cfg_error == (cfg_handshake && (!cfg_in_range || (s_cfg_enable && !cfg_settings_ok)))));
