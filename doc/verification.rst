@@ -208,7 +208,15 @@ channels[]                 ``channel``, ``bit_rate`` (bit/s), ``frame_words`` (N
                            ([frame index, bit] entries, bit 0 the first bit of that frame's
                            sync word: the carrier turns by 180 degrees where that line bit
                            starts, so the bits from there on arrive complemented, as after a
-                           Costas cycle slip); cfg overrides
+                           Costas cycle slip; with ``bit_slips`` as well, it counts line bits
+                           as if none were lost or repeated), ``bit_slips`` ([frame index,
+                           bit, ``drop`` or ``repeat``] entries, the bit counted in the
+                           formatted frame as for ``phase_flips``: the line loses that bit or
+                           sends it twice, so every later bit arrives one bit period earlier
+                           or later at the same symbol rate, as after a slip of the
+                           transmitter's bit clock; the truth keeps the formatted frames),
+                           ``payload_bits`` (data words drawn below 2^payload_bits, default
+                           16); cfg overrides
                            ``loop_shifts`` (carrier_kp, carrier_ki, bit_kp, bit_ki),
                            ``carrier_kf``, ``bit_rate_word``, ``cfg_frame_len``,
                            ``configure`` (false: no cfg write), ``enable_at_ms``;
@@ -243,11 +251,17 @@ model_expect               checks of the receiver model's result, made by ``ushe
                            longer provokes the events it was written for fails: entries of
                            ``channel`` and ``records`` (a run of consecutive status records,
                            each given by some of ``state``, ``sync_errors``, ``miss_count``
-                           and ``polarity_flip``, polarity different from the record before),
+                           and ``polarity_flip``, polarity different from the record before,
+                           and ``close``, ``good`` or ``low``: the sum_ok of the frame that
+                           closes at that boundary),
                            ``good_after`` (at least that many frames with sum_ok high after
                            the run), ``low_frames`` and ``complemented_low`` (exactly that
                            many frames of the channel with sum_ok low, and of those, frames
-                           equal to the complement of a transmitted frame). A miss fails
+                           equal to the complement of a transmitted frame),
+                           ``checksum_matched_low`` (exactly that many of those low frames
+                           stand whole on the line, in either polarity, followed by their own
+                           Fletcher-32 words: frames that only the next sync word marks
+                           bad). A miss fails
                            the expected-frames step, so the test has no status and fails
 =========================  ===============================================================
 
@@ -443,8 +457,10 @@ top_full_rate          ``top_full_rate.json``, CHANNELS = 16 build: 16 channels 
                        (N = 8 to 32), +-200 Hz, Eb/N0 12 dB, 10 % sink stalls. s_smp_ready
                        checked against the hazard rule in every cycle (target: never low),
                        frames and status records against the model, LOCK within the budget,
-                       no gap inside a frame. 420 ms (the 1 kbit/s channels need about
-                       270 to 400 ms to lock), 33.6 million cycles.
+                       no gap inside a frame. 540 ms, longer than the 1 kbit/s budget of
+                       496 bit periods (N = 1), so that a 1 kbit/s channel is judged against
+                       its whole budget; the lines start their first frame 180 bits after
+                       the enable. 43.2 million cycles.
 top_one_channel        ``top_one_channel.json``, CHANNELS = 1 build: channel 0 at 64 kbit/s
                        in bursts of 1 to 6 back-to-back samples with idle gaps, samples for
                        channels 1 and 3 (dropped, err_input); s_smp_ready checked against the
@@ -476,6 +492,12 @@ top_slip_and_misses    ``top_slip_and_misses.json``: cycle slips, sync-word erro
                        and 32 kbit/s, N = 8 and 16, Eb/N0 12 to 14 dB, steady multiplexer,
                        10 % sink stalls, 66 ms, 5.3 million cycles. Frames, truth, status
                        records one for one, lock rises and falls, relock time, LOCK time.
+top_bit_slips          ``top_bit_slips.json``: timing slips after LOCK, a line bit lost or
+                       sent twice in data, sync and checksum words, a slip undone one frame
+                       later and a two-bit slip (5.3). 8 channels at 64 and 32 kbit/s,
+                       N = 8, 12 and 16, Eb/N0 12 to 14 dB, steady multiplexer, 10 % sink
+                       stalls, 92 ms, 7.4 million cycles. Frames, truth, status records one
+                       for one, lock rises and falls, relock time, LOCK time.
 top_cfg_full_rate      ``top_cfg_full_rate.json``, CHANNELS = 16 build, cfg writes in
                        operation at full rate (5.2): 16 channels on a steady multiplexer of
                        16 slots with a sample in every cycle, also through the writes and
@@ -500,14 +522,16 @@ Measured by ``make test`` (the test named in each row; Verilator 5.052, one core
 =====================  ======================================================================
 test                   figures
 =====================  ======================================================================
-top_full_rate          s_smp_ready low in 0 of 33,640,060 cycles with one sample offered in
-                       every cycle (target 0), 0 hazard-rule mismatches; 644 frames matched,
-                       672 status records matched, 0 gap cycles inside frames (target 0);
-                       LOCK at 1 kbit/s 243.9 to 397.3 bit periods (budget 496), 8 kbit/s
-                       294.8 to 645.5 (budgets 640 and 832), 64 kbit/s 529.9 to 1,712.9
-                       (budgets 832 to 1,984); 270 s of simulator CPU time, above the 3 to
-                       4 minutes aimed at for one scenario (the 1 kbit/s channels need
-                       about 400 ms of line time to lock)
+top_full_rate          s_smp_ready low in 0 of 43,240,060 cycles with one sample offered in
+                       every cycle (target 0), 0 hazard-rule mismatches in 43,240,002
+                       cycles checked; 838 frames matched, 872 status records matched, 0 gap
+                       cycles inside frames (target 0); LOCK at 1 kbit/s 243.9 to 477.5 bit
+                       periods (budget 496; channel 2 locked at 477.5 and delivered no
+                       frame after LOCK before the run ended, a frame at N = 1 lasting
+                       80 ms), 8 kbit/s 294.8 to 645.4 (budgets 640 and 832), 64 kbit/s
+                       529.9 to 1,712.9 (budgets 832 to 1,984); 383 s of simulator CPU
+                       time, above the 3 to 4 minutes aimed at for one scenario (the 540 ms
+                       of line time cover the 1 kbit/s budget)
 top_one_channel        s_smp_ready low in 732,001 cycles, 653,068 of them with a sample
                        waiting, all where the hazard rule fills the skid (0 mismatches in
                        2,855,615 cycles checked); 29 frames matched; 22 status records
@@ -530,6 +554,16 @@ top_slip_and_misses    114 frames matched, 22 of them with sum_ok low as the mod
                        relocked after 575.9 bit periods on both (budget 832); LOCK after
                        418.2 to 713.4 bit periods (budgets 832 and 1,216); 0 gap cycles;
                        28 s CPU
+top_bit_slips          148 frames matched, 26 of them with sum_ok low as the model says (3
+                       on each channel, 5 on channel 7), 7 of those whole on the line with
+                       matching checksum words, so that only the next sync word marks them
+                       bad (model_expect: 2, 2, 2 and 1 on channels 0, 2, 4 and 5), none
+                       marked good differs from what was sent; 180 status records matched;
+                       lock fell at the model's boundary on all 8 channels and relocked
+                       after 574.9 bit periods (drops, N = 8; budget 832), 574.0 (the
+                       two-bit drop), 385.0 (repeats, N = 8), 959.0 (drop, N = 16; budget
+                       1,216) and 513.0 (repeat, N = 12; budget 1,024); LOCK after 449.7 to
+                       745.7 bit periods; 0 gap cycles; 49 s wall time
 top_cfg_full_rate      s_smp_ready low in 0 of 5,240,002 cycles checked (target 0); 0
                        mismatches of s_smp_ready and of s_cfg_ready against the reference
                        through the 7 cfg writes in operation, 4 heads on in their write's
@@ -665,6 +699,76 @@ two writes back to back so that s_cfg_ready holds the second one off, and a cfg 
 channel at or above CHANNELS. The err_input check needs a scenario without samples of bad
 channels.
 
+5.3 Timing slips
+----------------
+
+``top_bit_slips`` takes the sync-word check (specification, Configuration: no window 1 to
+8 bits off matches an accepted word in either polarity) and the frame close to the top
+level for slips of the bit timing. After LOCK the transmitter's ``bit_slips`` loses a line
+bit or sends it twice; the symbol rate stays, so the loops see nothing, and every later
+bit arrives one bit period early (drop) or late (repeat). The next sync word is then one
+bit off, a miss, the flywheel frames are read one bit off, and at MISS_LIMIT the channel
+returns to SCAN. After a drop the sync word of the fall has just passed, so LOCK comes
+3 L - 1 bits after the fall (L = 16 (N + 4)); after a repeat that sync word ends one bit
+after the fall and LOCK comes 2 L + 1 bits after it: both within 256 bit periods plus
+three frames. Bits of a frame are counted from 0, the first bit of its sync word, in the
+formatted frame.
+
+=======  ==============================  =====================================================
+channel  line event                      what the specification makes of it
+=======  ==============================  =====================================================
+0        drop in data word 3 (bit 87)    misses with 12 errors, miss_count 1 and 2, then
+                                         SCAN: the frame of the slip and both flywheel
+                                         frames close low; relock after 575 bit periods
+1        repeat in data word 5 (bit      the same with 11 errors; relock after 385
+         121)
+2        N = 16: drop of sync bit 12     a window with 5 errors, a miss: the intact frame
+                                         before closes low; then misses with 12 errors;
+                                         relock after 959
+3        N = 12, inverted line: repeat   the window is the whole sync word, a hit with 0
+         of sync bit 31                  errors: the frame before stays good, the late frame
+                                         is caught at its own close; relock after 513
+4        drop in the sum2 word (bit      as channel 0: the data are intact, the sum2 word is
+         165)                            read one bit off
+5        32 kbit/s: repeat of the        the frame is read whole with matching checksum
+         frame's last bit (sum1 bit 0)   words; only the next sync word, one bit late (11
+                                         errors), marks it bad; relock after 385
+6        32 kbit/s: drop of sync bit 30  a hit with 2 errors (SYNC_ERRS): the frame before
+                                         stays good; then as channel 0
+7        drop in data word 2 (bit 68),   the line is aligned again after one frame: one
+         repeat in data word 6 of the    miss (miss_count 1), then a hit, the channel stays
+         next frame (bit 131); later     in LOCK, both frames touched close low (the second
+         two bits in a row dropped       by its Fletcher-32). The two-bit slip: misses with
+         (bits 48 and 49)                14 errors, SCAN, relock after 3 L - 2 = 574
+=======  ==============================  =====================================================
+
+Six channels at 64 kbit/s and two at 32 kbit/s, N = 8 (16 on channel 2, 12 on channel 3),
+Eb/N0 12 to 14 dB, +-200 Hz on channels 0, 1 and 6 and 120 and -90 Hz on 4 and 7, steady
+multiplexer, 10 % sink stalls, status sink always ready, 92 ms of line time. Channels 0,
+2, 4 and 7 carry 12-bit readings (``payload_bits``): with the top bit of every data word
+0, a frame read one bit early has words 2 w plus the bit shifted in, and its checksum words
+as read match whenever the top bits of both checksum words are 0 (the specification's
+"often a shifted one"), so that the frame close, not Fletcher-32, must mark it bad.
+Checks:
+
+* ``model_expect``, on the receiver model before the simulation: each run of status
+  records above with the sum_ok of the frame closing at each boundary, the frames with
+  sum_ok low per channel (26 in all, none complemented), those of them that stand whole on
+  the line with matching checksum words (7), and good frames after each relock.
+* the testbench: every frame after LOCK and every status record equal the model's; no
+  frame marked good differs from a transmitted frame; at most 26 frames with sum_ok low
+  (``bad_frames_max``); lock falls at the model's LOCK-to-SCAN boundary
+  (``+lock_falls=1``) and relocks within 256 bit periods plus three frames of the fall
+  (``+relock_limit=1``) on every channel; the first LOCK within the budget.
+
+A planted fault, applied to a copy of the RTL (a deliberate test bug, not part of the
+product): a frame close that ignores the next sync word (``sum_ok = frame_close and
+check_match``). The bound checker ``usher_frame_sync_checker``
+(``a_fs_good_close_confirmed``) stops the run at the first such close; with Verilator's
+error limit raised so that the run goes on, the scoreboard finds the 7 frames above marked
+good against the model, 5 of them (read one bit early on channels 0, 2 and 4) differing
+from every transmitted frame, and the run fails.
+
 6. Simulators
 =============
 
@@ -681,9 +785,9 @@ Icarus runs ``top_smoke_icarus`` only, and without:
 * random initial state: Icarus starts every variable at x; the monitor's "no unknown
   control output after reset" check covers the reset instead.
 * the smoke, acceptance, reset, sync-in-payload, full-rate, one-channel, max-length,
-  slip-and-misses and cfg-full-rate scenarios: Icarus simulates this design far more
-  slowly than Verilator, and those runs are 1.3, 40, 6, 3.2, 33.6, 2.9, 27.4, 5.3 and 5.2
-  million cycles; its own smoke scenario is about 0.3 million.
+  slip-and-misses, bit-slips and cfg-full-rate scenarios: Icarus simulates this design far
+  more slowly than Verilator, and those runs are 1.3, 40, 6, 3.2, 43.2, 2.9, 27.4, 5.3, 7.4
+  and 5.2 million cycles; its own smoke scenario is about 0.3 million.
 
 7. Not covered here
 ===================

@@ -607,7 +607,11 @@ def check_model_expect(out_dir, result):
     polarity_flip: the polarity differs from the record before); good_after, at least that
     many frames with sum_ok high closing after the run's last record; low_frames, exactly
     that many frames of the channel delivered with sum_ok low; complemented_low, exactly that
-    many of them whose words are the complement of a transmitted frame's."""
+    many of them whose words are the complement of a transmitted frame's; checksum_matched_low,
+    exactly that many of them that stand whole on the line (either polarity) with their
+    Fletcher-32 in the 32 line bits after them, so that only the next sync word marks them
+    bad. A record of the run may also give close: "good" or "low", the sum_ok of the frame
+    that closes at its boundary."""
     path = os.path.join(out_dir, "model_expect.json")
     if not os.path.exists(path):
         return
@@ -632,6 +636,12 @@ def check_model_expect(out_dir, result):
                 failures.append("channel %d: no run of status records %s" % (ch, pattern))
                 continue
             last_index = records[start + len(pattern) - 1]["index"]
+            closing = {index: ok for (_, ok), index in closes}
+            for record, want in zip(records[start:start + len(pattern)], pattern):
+                if "close" in want and closing.get(record["index"]) != (want["close"] == "good"):
+                    failures.append("channel %d: the frame closing at boundary sample %d is %s, %s expected" % (
+                        ch, record["index"], {None: "missing", True: "good", False: "low"}[
+                            closing.get(record["index"])], want["close"]))
             note += " records at boundary samples %s" % [r["index"] for r in records[start:start + len(pattern)]]
             if "good_after" in entry:
                 good = sum(1 for (_, ok), index in closes if ok and index > last_index)
@@ -652,9 +662,31 @@ def check_model_expect(out_dir, result):
             if count != int(entry["complemented_low"]):
                 failures.append("channel %d: %d complemented frames with sum_ok low, %d expected" % (
                     ch, count, int(entry["complemented_low"])))
+        if "checksum_matched_low" in entry:
+            line = "".join("01"[int(b)] for b in np.load(os.path.join(out_dir, "stim.npz"))["bits_%d" % ch])
+            count = sum(1 for (words, ok), _ in closes if not ok and checksum_on_line(words, line))
+            note += ", %d frames with sum_ok low and their checksum on the line" % count
+            if count != int(entry["checksum_matched_low"]):
+                failures.append("channel %d: %d frames with sum_ok low and their checksum on the line, %d expected" % (
+                    ch, count, int(entry["checksum_matched_low"])))
         print(note)
     if failures:
         raise SystemExit("FAIL model_expect: " + "; ".join(failures))
+
+
+def checksum_on_line(words, line):
+    """True if the data words stand on the line (a string of '0' and '1', either polarity)
+    and the next 32 line bits, as sum2 and sum1 words, match their Fletcher-32 modulo 65535."""
+    sum2, sum1 = usher_tx.fletcher32(words)
+    data = "".join("{:016b}".format(w) for w in words)
+    for text in (line, line.translate(str.maketrans("01", "10"))):
+        at = text.find(data)
+        while at >= 0:
+            sums = text[at + len(data):at + len(data) + 32]
+            if len(sums) == 32 and (int(sums[:16], 2) % 65535, int(sums[16:], 2) % 65535) == (sum2, sum1):
+                return True
+            at = text.find(data, at + 1)
+    return False
 
 
 def find_records(records, pattern):
@@ -667,6 +699,8 @@ def find_records(records, pattern):
 
 def record_matches(record, previous, want):
     for key, value in want.items():
+        if key == "close":
+            continue
         if key == "polarity_flip":
             if (record["polarity"] != previous["polarity"]) != bool(value):
                 return False

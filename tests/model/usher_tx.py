@@ -1,6 +1,7 @@
 # Transmitter and channel model: frame formatter, Fletcher-32, NRZ-L BPSK on a 1 MHz
-# carrier at 5 MS/s, carrier offset and phase, bit-clock offset and drift, AWGN and
-# 12-bit quantization. Produces one channel's ADC samples and the transmitted truth.
+# carrier at 5 MS/s, carrier offset and phase, bit-clock offset and drift, bits lost or
+# repeated on the line, AWGN and 12-bit quantization. Produces one channel's ADC samples
+# and the transmitted truth.
 import numpy as np
 
 SAMPLE_RATE = 5.0e6
@@ -70,13 +71,17 @@ def transmit(chan, n_samples, rng):
     position = bit_positions(n_samples, bit_rate, timing_phase,
                              chan.get("timing_ppm", 0.0), chan.get("timing_drift_ppm_per_s", 0.0))
     n_bits = int(np.floor(position[-1])) + 1
-    n_frames = max(0, (n_bits - lead_bits + frame_bits - 1) // frame_bits)
+    slips = chan.get("bit_slips", ())
+    # Each dropped bit takes one more formatted bit onto the line before the run ends.
+    n_dropped = sum(1 for slip in slips if slip[2] == "drop")
+    n_frames = max(0, (n_bits + n_dropped - lead_bits + frame_bits - 1) // frame_bits)
 
     pieces = [rng.integers(0, 2, lead_bits, dtype=np.uint8)]
     frames = []
     sync_every = int(chan.get("sync_in_payload_every", 0))
     for index in range(n_frames):
-        payload = [int(w) for w in rng.integers(0, 65536, n_words)]
+        # payload_bits below 16 keeps the top bits of every data word 0, as for narrow readings.
+        payload = [int(w) for w in rng.integers(0, 1 << int(chan.get("payload_bits", WORD_BITS)), n_words)]
         if sync_every and index % sync_every == 0:
             if chan.get("sync_complement_in_payload", False):
                 # The word in the first half of the payload, its complement in the second.
@@ -92,7 +97,10 @@ def transmit(chan, n_samples, rng):
         line_bits = format_frame(sync_word, payload)
         line_bits = corrupt_sync(line_bits, chan.get("corrupt_sync", ()), index)
         pieces.append(corrupt_words(line_bits, chan.get("corrupt_words", ()), index))
-    bits = np.concatenate(pieces)[:n_bits]
+    bits = np.concatenate(pieces)
+    if slips:
+        bits = slip_bits(bits, slips, lead_bits, frame_bits)
+    bits = bits[:n_bits]
 
     symbols = 2.0 * bits[np.floor(position).astype(np.int64)] - 1.0
     if chan.get("inverted", False):
@@ -115,6 +123,10 @@ def transmit(chan, n_samples, rng):
     # Keep frames whose whole line span was sent; note the sample where each data part starts.
     frame_start = np.searchsorted(position, [f["first_bit"] for f in frames], side="left")
     complete = []
+    if slips:
+        for frame in frames:
+            frame["first_bit"] += line_shift(frame["first_bit"], slips, lead_bits, frame_bits)
+        frame_start = np.searchsorted(position, [f["first_bit"] for f in frames], side="left")
     for frame, start in zip(frames, frame_start):
         if frame["first_bit"] - SYNC_BITS + frame_bits <= n_bits:
             frame["first_data_sample"] = int(start)
@@ -143,6 +155,35 @@ def corrupt_sync(frame_bits, corruptions, index):
             mask = int(mask, 16) if isinstance(mask, str) else int(mask)
             frame_bits[:SYNC_BITS] ^= word_bits([mask], SYNC_BITS)
     return frame_bits
+
+
+def slip_positions(slips, lead_bits, frame_bits):
+    """Formatted-stream index and kind of each [frame index, bit, "drop" | "repeat"] entry."""
+    positions = []
+    for frame_index, bit, kind in slips:
+        if kind not in ("drop", "repeat") or not 0 <= int(bit) < frame_bits:
+            raise ValueError("bit_slips entry %r: bit 0 .. %d, drop or repeat" % (
+                [frame_index, bit, kind], frame_bits - 1))
+        positions.append((lead_bits + int(frame_index) * frame_bits + int(bit), kind))
+    if len(set(index for index, _ in positions)) != len(positions):
+        raise ValueError("bit_slips: two entries on one bit")
+    return sorted(positions)
+
+
+def slip_bits(bits, slips, lead_bits, frame_bits):
+    """Timing slips on the line: each [frame index, bit, "drop" | "repeat"] entry (bit 0 the
+    first bit of that frame's sync word, counted in the formatted frame) loses that bit or sends
+    it twice, so every later bit reaches the line one bit period earlier or later; the symbol
+    rate does not change. The truth stays the formatted frames."""
+    for index, kind in reversed(slip_positions(slips, lead_bits, frame_bits)):
+        bits = np.delete(bits, index) if kind == "drop" else np.insert(bits, index, bits[index])
+    return bits
+
+
+def line_shift(index, slips, lead_bits, frame_bits):
+    """Line bits gained (repeats) less line bits lost (drops) before formatted bit index."""
+    return sum(1 if kind == "repeat" else -1
+               for position, kind in slip_positions(slips, lead_bits, frame_bits) if position < index)
 
 
 def phase_flip_signs(position, flips, lead_bits, frame_bits):

@@ -69,6 +69,13 @@ $(RESULTS)/top_slip_and_misses.status: $(TOP_VERILATOR) $(TOP_BUILD)/slip_and_mi
 	@$(RUN_TEST) top_slip_and_misses $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/slip_and_misses/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,slip_and_misses)
 
+# Timing slips (a line bit lost or sent twice) after LOCK in data, sync and checksum words,
+# two-bit slips and a slip undone one frame later: eight channels at 32 and 64 kbit/s.
+TESTS += top_bit_slips
+$(RESULTS)/top_bit_slips.status: $(TOP_VERILATOR) $(TOP_BUILD)/bit_slips/expected.txt
+	@$(RUN_TEST) top_bit_slips $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/bit_slips/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,bit_slips)
+
 # CHANNELS = 16: sixteen channels fill the block, one sample in every clock cycle.
 $(RESULTS)/top_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/full_rate/expected.txt
 	@$(RUN_TEST) top_full_rate $(TOP_BUILD)/obj_16/Vtb_top $$(cat $(TOP_BUILD)/full_rate/plusargs.txt) \
