@@ -13,41 +13,56 @@ by ``make test``.
 Tests
 =====
 
-=============================  =========================  =========  ==============================================
-test                           unit, parameters           simulator  what it checks
-=============================  =========================  =========  ==============================================
-unit_issue                     usher_issue, CHANNELS=8    Verilator  every output, every cycle, against a cycle-level
-unit_issue_ch1                 CHANNELS=1                 Verilator  reference of the Issue stage rules (input drop
-unit_issue_ch16                CHANNELS=16                Verilator  of bad and disabled channels, skid, cfg wait,
-unit_issue_icarus              CHANNELS=8                 Icarus     hazard, restart hand-over, registered ready,
-unit_issue_ch1_icarus          CHANNELS=1                 Icarus     cfg_apply_allowed); P1..P9 occupancy rebuilt
-unit_issue_ch16_icarus         CHANNELS=16                Icarus     from the unit's own issue outputs
-unit_issue_reset_ready         CHANNELS=8                 Verilator  s_smp_ready high in the first cycle after reset
-unit_cfg_store                 CHANNELS=8, PHASE_W=24,    Verilator  validation table at frame_len 0, 1, MAXLEN,
-                               MAXLEN=256                            MAXLEN+1, 65535 x bit_rate BIT_RATE_MIN-1,
-unit_cfg_store_ch1             1, 20, 1                   Verilator  BIT_RATE_MIN, BIT_RATE_MAX, BIT_RATE_MAX+1 x
-unit_cfg_store_ch16            16, 28, 1024               Verilator  enable 0/1; bad channel; deferred apply; other
-unit_cfg_store_icarus          as unit_cfg_store          Icarus     channels untouched; restart set and cleared;
-unit_cfg_store_ch1_icarus      as _ch1                    Icarus     registered s_cfg_ready; reset in operation
-unit_cfg_store_ch16_icarus     as _ch16                   Icarus
-unit_cfg_store_sync0           8, 24, 256, SYNC_ERRS=0    Verilator  as unit_cfg_store, at both ends of the
-unit_cfg_store_sync7           8, 24, 256, SYNC_ERRS=7    Verilator  SYNC_ERRS range (sync-word check, below)
-unit_cfg_store_sync7_icarus    as _sync7                  Icarus
-unit_cfg_store_reset_ready     8, 24, 256                 Verilator  s_cfg_ready high in the first cycle after reset
-unit_cfg_store_accepted_bad    8, 24, 256                 Verilator  cfg_accepted at the handshake of a dropped write
-unit_ctx_rf                    ENTRIES x WIDTH = 1x1,     Verilator  writes land only in the addressed entry, read
-unit_ctx_rf_icarus             1x33, 8x87, 8x5, 16x85,    Icarus     is combinational, entries hold without a write,
-                               16x28                                 each entry's gate pulses only for its writes
-unit_ctrl_bind                 usher_demod, CHANNELS=8    Verilator  random control traffic into the block with the
-                                                                     three control checkers bound (see below)
-=============================  =========================  =========  ==============================================
+==============================  =========================  =========  ==============================================
+test                            unit, parameters           simulator  what it checks
+==============================  =========================  =========  ==============================================
+unit_issue                      usher_issue, CHANNELS=8    Verilator  every output, every cycle, against a cycle-level
+unit_issue_ch1                  CHANNELS=1                 Verilator  reference of the Issue stage rules (input drop
+unit_issue_ch16                 CHANNELS=16                Verilator  of bad and disabled channels, skid, cfg wait,
+unit_issue_icarus               CHANNELS=8                 Icarus     hazard, restart hand-over, registered ready,
+unit_issue_ch1_icarus           CHANNELS=1                 Icarus     cfg_apply_allowed); P1..P9 occupancy rebuilt
+unit_issue_ch16_icarus          CHANNELS=16                Icarus     from the unit's own issue outputs
+unit_issue_reset_ready          CHANNELS=8                 Verilator  s_smp_ready high in the first cycle after reset
+unit_issue_cfg_rate             usher_issue, CHANNELS=16   Verilator  usher_issue and usher_cfg_store connected as
+unit_issue_cfg_rate_ch8         CHANNELS=8                 Verilator  in usher_demod, steady 16-slot multiplexer at
+unit_issue_cfg_rate_icarus      as unit_issue_cfg_rate     Icarus     one sample per clock, 7 cfg writes to channel
+unit_issue_cfg_rate_ch8_icarus  as _ch8                    Icarus     5 at each of the 16 offsets against its slot
+                                                                      (enable at 64 and 1 kbit/s, disable, rejected
+                                                                      frame length and bit rate); s_smp_ready never
+                                                                      low outside reset; every cycle against the
+                                                                      issue-stage reference model and reference
+                                                                      enables, restart flags and settings; cfg_error
+                                                                      once per rejected write
+unit_cfg_store                  CHANNELS=8, PHASE_W=24,    Verilator  validation table at frame_len 0, 1, MAXLEN,
+                                MAXLEN=256                            MAXLEN+1, 65535 x bit_rate BIT_RATE_MIN-1,
+unit_cfg_store_ch1              1, 20, 1                   Verilator  BIT_RATE_MIN, BIT_RATE_MAX, BIT_RATE_MAX+1 x
+unit_cfg_store_ch16             16, 28, 1024               Verilator  enable 0/1; bad channel; deferred apply; other
+unit_cfg_store_icarus           as unit_cfg_store          Icarus     channels untouched; restart set and cleared;
+unit_cfg_store_ch1_icarus       as _ch1                    Icarus     registered s_cfg_ready; reset in operation
+unit_cfg_store_ch16_icarus      as _ch16                   Icarus
+unit_cfg_store_sync0            8, 24, 256, SYNC_ERRS=0    Verilator  as unit_cfg_store, at both ends of the
+unit_cfg_store_sync7            8, 24, 256, SYNC_ERRS=7    Verilator  SYNC_ERRS range (sync-word check, below)
+unit_cfg_store_sync7_icarus     as _sync7                  Icarus
+unit_cfg_store_reset_ready      8, 24, 256                 Verilator  s_cfg_ready high in the first cycle after reset
+unit_cfg_store_accepted_bad     8, 24, 256                 Verilator  cfg_accepted at the handshake of a dropped write
+unit_ctx_rf                     ENTRIES x WIDTH = 1x1,     Verilator  writes land only in the addressed entry, read
+unit_ctx_rf_icarus              1x33, 8x87, 8x5, 16x85,    Icarus     is combinational, entries hold without a write,
+                                16x28                                 each entry's gate pulses only for its writes
+unit_ctrl_bind                  usher_demod, CHANNELS=8    Verilator  random control traffic into the block with the
+                                                                      three control checkers bound (see below)
+==============================  =========================  =========  ==============================================
 
 Every testbench has a cycle watchdog, starts from Verilator's random initial state
 (``+verilator+rand+reset+2`` with a named seed) and leaves it through reset; the issue
-and cfg tests also reset in operation. Figures printed (``FIGURE`` lines, measured by
-``make test``): ``issue_mux_stalls`` (16-slot multiplexer, one sample per clock,
-stall_cycles must be 0 for CHANNELS 1, 8 and 16), ``issue_round_robin_stalls`` (seven
-channels back to back: 0 stalls; six: stalls required), ``issue_coverage``,
+and cfg tests also reset in operation (``unit_issue_cfg_rate`` resets only at its start).
+Figures printed (``FIGURE`` lines, measured by ``make test``): ``issue_mux_stalls``
+(16-slot multiplexer, one sample per clock, stall_cycles must be 0 for CHANNELS 1, 8 and
+16), ``issue_round_robin_stalls`` (seven channels back to back: 0 stalls; six: stalls
+required), ``issue_cfg_rate`` (``make test``, unit_issue_cfg_rate and its Icarus run at
+CHANNELS 16: 128 writes, 32 rejected, s_smp_ready low outside reset in 0 cycles, 0
+multiplexer slips, 5,527 samples issued, 80 with the restart flag, 7 heads going on in the
+apply cycle at offset 0; unit_issue_cfg_rate_ch8 and its Icarus run at CHANNELS 8: 120,
+32, 0, 0, 2,623, 72 and 7), ``issue_coverage``,
 ``cfg_store_validation`` (16 of the 40 edge writes rejected), ``cfg_store_sync_check``
 (below), ``cfg_store_coverage``, ``ctx_rf_coverage``, ``ctrl_bind_coverage``. Each
 coverage line is also checked: a rule never exercised fails the test.
@@ -186,16 +201,14 @@ since.
 Known issues
 ============
 
-* ``unit_issue_reset_ready`` and ``unit_cfg_store_reset_ready`` fail: ``usher_issue``
-  and ``usher_cfg_store`` reset their ready registers to 0, so s_smp_ready and
-  s_cfg_ready are low in the first cycle after every reset edge although the skid and
-  the holding register are empty (Issue stage: "high whenever an entry is free after the
-  clock edge"; Configuration: "high while the register is empty"). Either the RTL or the
-  specification changes; the other tests do not compare that one cycle.
-* ``unit_cfg_store_accepted_bad`` fails: ``usher_cfg_store`` drives cfg_accepted low at
-  the handshake of a write of a channel >= CHANNELS (it is dropped), where Unit
-  interfaces defines cfg_accepted as the s_cfg handshake. The block-level effect is
-  nil; the specification or the RTL should be aligned.
+* ``unit_issue_reset_ready`` and ``unit_cfg_store_reset_ready`` fail (listed in
+  ``tests/known_failures.txt``): ``usher_issue`` and ``usher_cfg_store`` reset their ready
+  registers to 0, so s_smp_ready and s_cfg_ready are low in the first cycle after every
+  reset edge although the skid and the holding register are empty. The specification
+  says so (Errors and reset; Issue stage; Configuration: no transfer is taken and then
+  lost by a reset, and a ready high in that cycle would need a combinational path from
+  rst to an output); the two tests expect ready high in that cycle. The other tests do
+  not compare that one cycle.
 
 Not covered here
 ================

@@ -22,10 +22,15 @@ How the tests work
   stops with an error if one is missed, so a corner cannot silently drop out.
 * The testbench applies one vector per clock cycle, compares every output of the unit
   (``!==``, so an X or Z is a mismatch), counts mismatches, prints the first 20 with the
-  vector's inputs, and ends with ``PASS unit_<unit> ...`` and ``$finish`` or
-  ``FAIL unit_<unit>: ...`` and ``$fatal``. A file without its ``END`` line, an unparsed
-  field or a count that differs from the ``END`` line is a failure. A cycle watchdog
-  ends a run that stops advancing through the file.
+  vector's inputs (``FAIL unit_<unit>: vector ...``), and ends through the shared report
+  (``tests/unit/common/tb_report.svh``) with ``PASS unit_<unit> (<parameters>, <N>
+  vectors)`` and ``$finish``, or ``FAIL unit_<unit> (<parameters>, <N> vectors): <M>
+  errors`` and ``$fatal`` (``(<N> vectors)`` for a unit without parameters). A file
+  without its ``END`` line, an unparsed field or a count that differs from the ``END``
+  line ends the run at once with ``FAIL unit_<unit>: <reason>`` and ``$fatal``. A cycle
+  watchdog (``tests/unit/common/tb_clock.sv``) ends a run that stops advancing through
+  the file with ``FAIL tb_<unit>.u_clock: cycle watchdog after <N> cycles`` and
+  ``$fatal``.
 * Each unit runs in Verilator (``--assert``, random initial state with
   ``+verilator+rand+reset+2`` and the seed *verilator-initial*) and in Icarus
   (``unit_<unit>_icarus``, default parameters). Parameter variants run in Verilator.

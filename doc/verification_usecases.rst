@@ -67,9 +67,9 @@ payload bits, so even there the two-sigma spread of the implied Eb/N0 is about
 there the receiver model (and the design, which matches it) loses LOCK and
 regains it several times per channel (32 lock entries for 8 channels in 420 ms),
 about ten frames per channel are delivered misaligned by a bit slip, and the error
-count no longer measures the demodulator alone. At 6 dB three of the eight
-channels still lose LOCK once; the point is kept, and those channels fall short of
-20,000 bits.
+count no longer measures the demodulator alone. At 6 dB, as at 7 and 8 dB, every
+channel locks once (one lock rise per channel) and counts 20,992 to 21,504 payload
+bits, at least the 20,000 required (``make test``, ber_64k).
 
 Each point is its own simulation (make runs them in parallel, one core each); the
 ``ber_64k`` check reads the three logs.
@@ -140,10 +140,12 @@ not a timing difference.
 A cfg write that changes the bit rate or the frame length of a running channel is
 ``usecase_rate_change`` (below). A complemented sync word was tried as the
 new setting and dropped: the channel relocks with the opposite polarity and
-delivers every frame inverted, and as Fletcher-32 modulo 65535 is unchanged when
-every word is complemented, those frames carry sum_ok high. That is what the
-specification asks for (the line matches the configured word inverted), so it is
-not a test of the use case; the property itself is listed as a weakness below.
+delivers every frame inverted; Fletcher-32 modulo 65535 still matches a frame whose
+every word, checksums included, is complemented, and every next sync word matches
+the configured one in that polarity, so the frame close confirms them and those
+frames carry sum_ok high. That is what the specification asks for (the line matches
+the configured word inverted), so it is not a test of the use case; the property
+itself is listed as a weakness below.
 
 usecase_rate_change: another bit rate and frame length (use case 5)
 ====================================================================
@@ -277,9 +279,9 @@ Known issues and weaknesses
   ======  ========  ======  ==========  ==========  =======  ========
   Eb/N0   bits      errors  BER         theory      implied  delta
   ======  ========  ======  ==========  ==========  =======  ========
-  6 dB    172,032   775     4.51e-3     2.39e-3     5.33 dB  -0.67 dB
-  7 dB    172,032   323     1.88e-3     7.73e-4     6.23 dB  -0.77 dB
-  8 dB    172,032   86      5.00e-4     1.91e-4     7.34 dB  -0.66 dB
+  6 dB    171,520   632     3.68e-3     2.39e-3     5.55 dB  -0.45 dB
+  7 dB    172,032   226     1.31e-3     7.73e-4     6.56 dB  -0.44 dB
+  8 dB    171,520   47      2.74e-4     1.91e-4     7.76 dB  -0.24 dB
   ======  ========  ======  ==========  ==========  =======  ========
 
   With the first settings table (AGC average over 4 updates, 64 kbit/s carrier
@@ -288,10 +290,16 @@ Known issues and weaknesses
   was checked by a one-off probe, not part of make test: an ideal coherent receiver
   (known carrier phase and bit timing) on the same transmitter's samples, 400,000
   bits per point, got 2.32e-3 at 6 dB (theory 2.39e-3) and 1.68e-4 at 8 dB (theory
-  1.91e-4). The margin to the 1 dB limit is about 0.25 dB.
+  1.91e-4). The margin to the 1 dB limit is about 0.55 dB.
 * Fletcher-32 modulo 65535 does not detect a frame whose every word, checksums
-  included, is complemented (a polarity error for the whole frame). The frame sync
-  resolves polarity from the sync word, so this arises only when the configured
-  sync word is the complement of the transmitted one.
+  included, is complemented (a polarity error for the whole frame). The frame close
+  (specification, section 6) makes up for it when a Costas cycle slip complements a
+  frame: the sync word after that frame is inverted too, so the frame closes with
+  sum_ok low and is never marked good. A complemented frame is still marked good
+  when the configured sync word is the complement of the transmitted one (the frame
+  sync locks with the opposite polarity and every sync word matches), and when two
+  slips fall in one frame slot, one in the frame's sync word and one between the end
+  of its sum1 word and the SYNC_ERRS-th bit of the next sync word (4 of 925 such pairs
+  in the receiver model, specification section 6).
 * A lock drop is seen by the use-case monitor (every edge of ``lock``); ``tb_top``
   itself counts only lock rises.
