@@ -12,14 +12,15 @@ COVERAGE_CHECKERS := $(addprefix $(COVERAGE_DIR)/,usher_cover_demod.sv usher_cov
 COVERAGE_FLAGS := -Wno-TIMESCALEMOD --coverage-line --coverage-user $(COVERAGE_DIR)/exclusions.vlt $(COVERAGE_CHECKERS)
 
 # Runs of Verilator binaries only (the runner adds the coverage file plusarg). One run per
-# unit bench at its default parameters, the CHANNELS = 1 builds of the control units and
-# the top level (the generate branches of one channel), and the frame-sync bench at
-# SYNC_ERRS 0, MISS_LIMIT 1, MAXLEN 1; the other parameter variants of make test add no
-# line or branch and are left out to keep the builds few.
+# unit bench at its default parameters, the mixer at SMP_W = 8 (a width that reaches
+# its limit), the CHANNELS = 1 builds of the control units and the top level (the generate
+# branches of one channel), and the frame-sync bench at SYNC_ERRS 0, MISS_LIMIT 1, MAXLEN 1;
+# the other parameter variants of make test add no line or branch and are left out to keep
+# the builds few.
 COVERAGE_TESTS := top_smoke top_reset top_sync_in_payload top_one_channel \
     unit_issue unit_issue_ch1 unit_ctrl_bind unit_cfg_store unit_cfg_store_ch1 \
     unit_cfg_store_accepted_bad unit_ctx_rf \
-    unit_dco unit_mixer unit_bit_nco unit_integrator unit_agc unit_fll unit_carrier_lock \
+    unit_dco unit_mixer unit_mixer_smp8 unit_bit_nco unit_integrator unit_agc unit_fll unit_carrier_lock \
     unit_costas_loop unit_bit_sync \
     unit_frame_sync unit_frame_sync_p0 unit_fletcher unit_frame_out unit_frame_out_small \
     unit_frame_queue unit_fifo unit_status unit_ram_1p unit_clock_gate
