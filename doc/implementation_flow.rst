@@ -295,32 +295,41 @@ LOCK: the acceptance errs on the safe side.
 Measured figures
 ================
 
-``make synth`` on the current RTL (slow corner, clocks ideal, no wire parasitics):
+usher_demod, release 1.0 RTL at the default parameters: one ``make pnr-demod`` run (its
+check printed these figures), then ``make gls-synth gls-routed gls-xprop power`` on the
+netlists of that run:
 
-=====================================  =================  ===================================
-figure                                 value              note
-=====================================  =================  ===================================
-cells (instances, FIGURE synth_cells)  33,236             including 95 sg13g2_lgcp_1 clock
-                                                          gates and the macro
-flops                                  5,384
-SRAM macros (FIGURE synth_srams)       1                  RM_IHPSG13_1P_4096x16_c3_bm_bist
-standard-cell area                     579,699 um2        cell footprints
-SRAM macro area                        257,609 um2
-worst setup slack, data pins (wns)     +2.761 ns          issue-stage channel number ->
-                                                          P6 normalized Q (partition C read
-                                                          mux, AGC normalization)
-total negative slack (tns)             0.000 ns           no failing endpoint
-register banks under 15 % margin       0 of 194           1.875 ns
-=====================================  =================  ===================================
+==========================================  ==================================================
+figure                                      value
+==========================================  ==================================================
+setup slack, slow / fast corner             +0.736 ns / +6.164 ns, no failing endpoint (slow:
+                                            P8 channel number -> partition D write, the
+                                            frame-state read, correlator and update)
+hold slack, slow / fast corner              +0.163 ns / +0.085 ns, no failing endpoint
+router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0); the detailed
+                                            router reached 0 after its 6th pass (19,317
+                                            faults after the first)
+cells, flops, clock gates, SRAM macros      35,727 (34,301 after synthesis), 5,441, 97, 1
+                                            (RM_IHPSG13_1P_4096x16_c3_bm_bist)
+standard-cell area, SRAM area, die          627,986 um2, 257,609 um2, 2,250,000 um2
+``gls-synth``, ``gls-routed``               PASS each: 1 frame matched the model, LOCK after
+                                            249.5 bit periods (limit 496), 211,015 cycles,
+                                            211,008 checked for X; 149 s and 151 s
+``gls-xprop-synth``, ``-routed``            PASS each: every control output known from reset
+                                            edge 1 of 8 on, 260 edges checked
+``power`` (typical corner, routed           eight channels 11.692 mW (clock 4.174, sequential
+parasitics, VCD of both runs)               3.841, combinational 3.649, SRAM 0.028, leakage
+                                            0.079); one of eight 3.852 mW (clock 2.446,
+                                            sequential 1.192, combinational 0.186); ratio
+                                            0.329, limit 0.40: PASS; 110,588 pins annotated
+                                            from each VCD, 9 antenna-diode pins from their nets
+==========================================  ==================================================
 
-On that synthesized netlist:
+In the one-channel run the clock tree and the flops outside the clock gates (the control
+state of the issue stage, cfg store, frame buffer and frame out) carry most of the 3.85
+mW; the datapath banks and context entries of the seven idle channels take no clock.
 
-* ``make gls-synth``: PASS, 1 frame matched the model, no scoreboard, monitor or X-check
-  error, 211,015 cycles (211,008 of them checked for X) in 915 s.
-* ``make gls-xprop-synth``: PASS, every control output known from the first reset edge
-  on, both ready outputs high 4 cycles after reset.
-
-usher_mod, on its current RTL at the default parameters: ``make pnr-mod`` (its check
+usher_mod, release 1.0 RTL at the default parameters: ``make pnr-mod`` (its check
 printed these figures) and ``make gls-mod`` on the netlists of that run:
 
 ==========================================  ==================================================
@@ -339,8 +348,6 @@ standard-cell area, SRAM area, die          64,007 um2, 28,127 um2, 313,600 um2
                                             reset, 320 known samples after the start
 ==========================================  ==================================================
 
-Not measured yet on the current RTL: ``make pnr-demod``, ``gls-routed``,
-``gls-xprop-routed`` and ``make power``; the sign-off figures (area, cell
-count, worst setup and hold slack per corner, clock-gate count, router DRC) and both
-power figures with their ratio come from ``make pnr`` and ``make power`` and go into this
-section and the README when they have run.
+The layout settings (cell padding, the global router's capacity reserve, the hold
+margin) are in flow/config.mk with their reasons; with the platform's settings the
+detailed router of an earlier run was still far from clean after two passes.

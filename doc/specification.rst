@@ -2,6 +2,8 @@
 usher-demod: block specification
 =====================================
 
+Version 1.0.
+
 usher-demod receives up to 16 BPSK telemetry links (NRZ-L on a 1 MHz carrier,
 1 to 64 kbit/s, each link sampled at 5 MS/s by its own ADC, all ADC outputs
 multiplexed into one sample stream) in one shared, time-multiplexed datapath on
@@ -293,7 +295,8 @@ An enabling write is accepted only if, for every k = 1 .. SYNC_CHECK_OFFSETS (8)
 Then no window 1 to 8 bits off can match S in either polarity, whatever the line bits
 are. So a frame sync that slips by a bit of timing meets a miss at the next sync word
 and the frame close (section 6) catches the frame, and SCAN cannot lock a few bits off
-on the word's own pattern. A word that fails would let a frame shifted by k bits, and
+on the word's own pattern. This covers one timing slip per frame slot: a second slip that
+undoes the first before the next sync word leaves the frame to Fletcher-32 alone. A word that fails would let a frame shifted by k bits, and
 complemented after an inverted hit, close good, because Fletcher-32 still matches a
 complemented frame and often a shifted one (a one-bit shift nearly doubles every word
 modulo 65535); in the receiver model 0x33333333 (d_4 = 0) locked 4 bits off on a clean
@@ -415,7 +418,7 @@ The products are exact (SMP_W + 12 bits); the negation is applied to the exact
 product before rounding. Before the limit both results lie in [-2^(SMP_W-1),
 2^(SMP_W-1)] (abs(dco) <= 2047 < 2^11). The one value outside SMP_W bits is
 +2^(SMP_W-1): with x = -2^(SMP_W-1) the rounding offset lifts x * dco / 2^11 to it
-when |dco| is close to 2047 and SMP_W < 12 (at SMP_W = 8 every |dco| >= 2040; at
+when abs(dco) is close to 2047 and SMP_W < 12 (at SMP_W = 8 every abs(dco) >= 2040; at
 SMP_W = 12 and above x * 2047 / 2^11 = 2^(SMP_W-1) - 2^(SMP_W-12) stays below it). It is limited to 2^(SMP_W-1) - 1, a one-LSB saturation that only widths
 below the default can reach; the lower end needs none.
 

@@ -2,6 +2,8 @@
 usher_mod: frame formatter and modulator
 =========================================
 
+Version 1.0.
+
 usher_mod is the trackside unit's transmitter of the usher-demod link: it builds
 frames (32-bit sync word, N data words, Fletcher-32) from 16-bit words or from an
 ITU-T O.150 test sequence and modulates them as NRZ-L BPSK on a carrier, one

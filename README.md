@@ -1,18 +1,21 @@
 # usher-demod
 
-usher-demod is a Verilog-2005 IP block that receives up to 16 BPSK telemetry links in one
-shared, time-multiplexed datapath on one 80 MHz clock. Each link carries NRZ-L data at
-1 to 64 kbit/s on a 1 MHz carrier and is sampled at 5 MS/s by its own ADC; the ADC
+Release 1.0 of usher_demod, with its first companion block usher_mod.
+
+usher-demod is a Verilog-2005 IP block that receives up to 16 BPSK telemetry links in
+one shared, time-multiplexed datapath on one 80 MHz clock. Each link carries NRZ-L data
+at 1 to 64 kbit/s on a 1 MHz carrier and is sampled at 5 MS/s by its own ADC; the ADC
 outputs arrive multiplexed on one sample stream, one sample per clock. Per channel the
 block recovers the carrier (Costas loop with a quarter-wave DCO, I-times-Q phase
 detector, PI loop filter, a fine-step shift-and-add AGC, a cross-product frequency aid
 for pull-in and a carrier lock detector that hands over from the aid to the Costas
 loop), the bit timing (early-late gate) and the frame alignment (32-bit sync word,
 either polarity), checks each frame's Fletcher-32 and sends the frames out on a
-valid/ready bus with the channel number and a checksum flag. A second valid/ready bus,
-m_sts, carries one status record per frame boundary (frame-sync state, sync-word errors,
-polarity, misses, AGC gain, carrier lock, dropped-record count) for a link-quality
-monitor.
+valid/ready bus with the channel number and a checksum flag; a frame is marked good only
+when its Fletcher-32 matches and the next sync word confirms its alignment and polarity.
+A second valid/ready bus, m_sts, carries one status record per frame boundary
+(frame-sync state, sync-word errors, polarity, misses, AGC gain, carrier lock,
+dropped-record count) for a link-quality monitor.
 
 All per-channel state lives in context register files that each sample reads, updates
 and writes back; the pipeline is specified so that the results equal strictly in-order
@@ -63,17 +66,16 @@ latches, logic loops, undriven and multiply driven nets, and checks that every i
 parameter value stops elaboration. `make coverage` rebuilds a set of tests with
 Verilator's line and branch coverage and checks the per-file figures and the test plan's
 cover points; `make formal` runs the SymbiYosys proofs; `make mutants` runs the table of
-deliberate test bugs (`doc/verification_signoff.rst`). On this 8-core machine, while two
-layout runs shared it, the six targets took about 28 minutes: `make test` 21 minutes (the
-longest tests are loop_agc_steps, the two loopback runs and top_full_rate, 8 to 13 minutes
-each), `make elab coverage formal mutants` 7 minutes.
+deliberate test bugs (`doc/verification_signoff.rst`). On this 8-core machine, with a
+layout run and gate-level runs sharing it, `.ci/run` on a clean clone took 32 minutes.
 
 `make synth` runs the synthesis step of OpenROAD-flow-scripts (it needs `FLOW_HOME` and
 `PDK_ROOT`) and a slow-corner timing report. `make pnr` (or `pnr-demod`, `pnr-mod`) takes
 each block through placement, clock tree, routing and extraction, and `flow/check_pnr.py`
 fails it on any unrouted net, router DRC violation, negative setup or hold slack at the
 slow or fast corner, or a missing report; after it, `make gls-synth gls-routed gls-xprop`
-simulate the netlists in Icarus and `make power` measures the power acceptance. None of
+and `make gls-mod` simulate the netlists of both blocks in Icarus and `make power`
+measures the power acceptance. None of
 these is part of CI. `make frame-planted` and `make ctrl-planted` run the bound checkers
 against deliberate test bugs planted in copies of the RTL; they are not part of CI
 either. `make clean` removes `build/`.
@@ -108,33 +110,42 @@ MAXLEN, CLK_DIV. Checker: `tests/checkers/usher_mod_checker.sv`. Flow settings:
 
 ## Measured figures
 
-Each figure names the make target that measured it; the targets are the requirements'.
+Each figure names the make target that measured it. A target is the figure the
+requirements set, or, where the row says "design", the architecture's or the
+specification's own figure; none was rewritten from a result. Figures of `make test`,
+`make coverage`, `make formal` and `make mutants` are from one `.ci/run` on a clean clone
+of this release; the layout, gate-level and power figures from one `make pnr-demod` run
+of this release's RTL and the gate-level targets on its netlists, and `make pnr-mod` and
+`make gls-mod` on usher_mod's.
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
-| s_smp_ready low, steady 16-slot multiplexer | 0 | 0 stall cycles at CHANNELS 1, 8 and 16 (unit); 0 of 43.2 M cycles with 16 channels at one sample per clock, hazard rule checked every cycle | `make test` (unit_issue*, top_full_rate) |
+| s_smp_ready low, steady 16-slot multiplexer | 0 | 0 stall cycles at CHANNELS 1, 8 and 16 (unit); 0 of 43.2 M cycles with 16 channels at one sample per clock; 0 of 5.24 M cycles at one sample per clock through seven cfg writes in operation, four of them in the written channel's own slot | `make test` (unit_issue*, unit_issue_cfg_rate*, top_full_rate, top_cfg_full_rate) |
 | s_smp_ready low, one channel with back-to-back bursts | only by the hazard rule | 732,001 low cycles, all explained by the hazard rule (0 mismatches in 2.86 M cycles) | `make test` (top_one_channel) |
-| frame output, sink always ready | one word per clock, no gap inside a frame | 1.0000 words per cycle; 0 gap cycles inside frames in every top-level scenario and in the worst-case write pattern (16 channels, MAXLEN 256, write queue peak 14 of 16) | `make test` (unit_frame_out, unit_frame_queue, top_*) |
+| frame output, sink always ready | design: one word per clock, no gap inside a frame | 1.0000 words per cycle; 0 gap cycles inside frames in every top-level scenario and in the worst-case write pattern (16 channels, MAXLEN 256, write queue peak 14 of 16) | `make test` (unit_frame_out, unit_frame_queue, top_*) |
 | LOCK after enable, use case 1 acceptance (8 channels, 1/8/64 kbit/s, +-200 Hz, 12 dB) | 256 bit periods + 3 frames | 1 kbit/s: 255, 334, 338 (limit 544); 8 kbit/s: 469, 581 (limit 832), 854 (limit 1,216); 64 kbit/s: 1,480 (limit 1,984), 2,862 (limit 3,520) bit periods | `make test` (top_acceptance) |
 | frames after LOCK matching the model; corrupted frames marked good | all; none | all 173 matched; none | `make test` (top_acceptance) |
-| carrier, timing and AGC settling from +-200 Hz, 12 dB | 256 bit periods | carrier 43.9 to 131.6, timing 16.0 to 184.4, AGC 15.9 to 42.4 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
-| 1 kbit/s at +-200 Hz, 12 dB, receiver model | carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 99.9 (median 55.5) bit periods, 0 slips | `make test` (model_loop_acquisition_1k) |
-| AGC gain steps after settling, 12 dB | at most 1 per 1,000 bits at 1, 8 and 64 kbit/s | RTL: 0, 0, 0 (1 kbit/s, 1,044 bits each), 0 and 0.10 (8 kbit/s, 10,144 bits), 0, 0 (64 kbit/s, 82,944 bits); model: 0.022, 0.045, 0 | `make test` (loop_agc_steps, model_loop_agc_steps) |
-| cycle slips after the budget, 78 to 5,000 samples per bit, 12 dB | none | none (25,345 bits at 78, 144 at 5,000) | `make test` (loop_stability) |
+| frames of MAXLEN = 256 words, 32 and 64 kbit/s, sink stalls | every frame matches, LOCK within budget | 48 of 48 matched, the 3 with a line error with sum_ok low; LOCK 8,667 to 12,355 bit periods (limit 12,736) | `make test` (top_max_length) |
+| Costas cycle slips (180-degree steps) and sync-word misses after LOCK | no corrupted frame marked good | 114 frames matched, 22 with sum_ok low, 5 of them complemented, none marked good; lock fell where the model says and relocked in 575.9 bit periods (limit 832) | `make test` (top_slip_and_misses) |
+| timing slips: line bits lost or repeated after LOCK | no corrupted frame marked good, relock within budget | 148 frames matched, 26 with sum_ok low (7 of them with a matching Fletcher-32, rejected by the next sync word), none marked good; relock 385.0 to 959.0 bit periods, each within its limit (run alone after the `.ci/run`) | `make test` (top_bit_slips) |
+| carrier, timing and AGC settling from +-200 Hz, 12 dB | design: 256 bit periods | carrier 43.9 to 131.6, timing 16.0 to 184.4, AGC 15.9 to 42.4 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
+| 1 kbit/s at +-200 Hz, 12 dB, receiver model | design: carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 99.9 (median 55.5) bit periods, 0 slips | `make test` (model_loop_acquisition_1k) |
+| AGC gain steps after settling, 12 dB | design: at most 1 per 1,000 bits at 1, 8 and 64 kbit/s | RTL: 0, 0, 0 (1 kbit/s, 1,044 bits each), 0 and 0.10 (8 kbit/s, 10,144 bits), 0, 0 (64 kbit/s, 82,944 bits); model: 0.022, 0.045, 0 | `make test` (loop_agc_steps, model_loop_agc_steps) |
+| cycle slips after the budget, 78 to 5,000 samples per bit, 12 dB | design: none | none (25,345 bits at 78, 144 at 5,000) | `make test` (loop_stability) |
 | BER, 8 channels x 20,000 bits at 64 kbit/s | within 1 dB of Q(sqrt(2 Eb/N0)); design goal 0.5 dB | 6 dB: -0.45 dB, 7 dB: -0.44 dB, 8 dB: -0.24 dB (model: 0.41, 0.32, 0.36 dB loss) | `make test` (ber_64k, model_loop_ber) |
-| input level range with AGC in band and lock | 40 dB | 40 dB (640 to 6.4 LSB); its cross-level settle check fails (known issues) | `make test` (loop_level_sweep) |
+| input level range with AGC in band and lock | design: 40 dB | 40 dB (640 to 6.4 LSB); its cross-level settle check fails (known issues) | `make test` (loop_level_sweep) |
 | accumulators at full scale, 1 kbit/s | no overflow | largest running sum 3,316,046 of 16,777,215 | `make test` (loop_fullscale) |
 | reconfiguration to another rate and length | LOCK within budget after each write; other channels keep LOCK, lose no frame | 2,357 (limit 3,520), 1,334 (limit 1,984), 342 (limit 496) bit periods; no frame lost on the other channels | `make test` (usecase_rate_change) |
 | loopback: 8 usher_mod into usher_demod, clean and 12 dB | every frame equals what was sent, none lost, LOCK within budget | all frames matched, none lost; LOCK 224 to 1,659 bit periods, every one within its limit | `make test` (loopback_clean, loopback_noise) |
-| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines, 99.2 % of branches; 28 of 28 cover points hit | `make coverage` |
-| formal proofs of the key control properties | all proved | 8 of 8 proved (issue and cfg store, frame sync, frame buffer, frame out, FIFO at depth 1 to 4) | `make formal` |
+| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines, 99.2 % of branches; 31 of 31 cover points hit (the branch figure from `make coverage` run alone after the `.ci/run`, with the mixer at SMP_W = 8 added; the `.ci/run` without it gave 98.4 %) | `make coverage` |
+| formal proofs of the key control properties | all proved | 19 of 19 proved (issue and cfg store, the sync-word check over every word, frame sync with the frame close, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4) | `make formal` |
 | mutants | every one killed, at most 2 waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| cells, flops, clock gates (usher_demod) | none | 33,394 cells, 5,441 flops, 97 clock gates, one 4096 x 16 SRAM (measured before the last frame-side review changes: the page freed in the cycle of word 0, the whole-frame drop on a full write queue, one output-register module) | `make synth` |
-| worst setup slack, slow corner, before placement (usher_demod) | >= 0 at 80 MHz | +3.392 ns (same RTL as the row above) | `make synth` |
-| usher_mod routed: slack, DRC | no negative setup or hold slack at slow and fast, no DRC | setup +3.061 ns (slow), +6.748 ns (fast); hold +0.310 ns (slow), +0.113 ns (fast); 0 DRC errors, 0 unrouted nets; 5,100 cells, 319 flops, 10 clock gates, 64,007 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
-| usher_demod layout up to global routing, released RTL | no negative setup or hold slack | synthesis 32,082 cells, 97 clock gates, one 4096 x 16 SRAM; worst setup slack +1.20 ns after clock-tree synthesis and +0.27 ns after global routing (no failing endpoint); hold slack after clock-tree synthesis +0.03 ns at the fast corner | `make pnr` (pnr-demod, steps before detailed routing) |
-| usher_demod routed: slack per corner, DRC, area | as above, every net routed, no DRC | not measured: the run had not finished detailed routing (see known issues) | `make pnr` (pnr-demod) |
-| power, one of eight channels enabled vs all | <= 40 % | not measured on the routed netlist (see known issues) | `make power` |
+| usher_demod routed at 80 MHz | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.736 ns (slow), +6.164 ns (fast); hold +0.163 ns (slow), +0.085 ns (fast); 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
+| usher_demod area and cells | none | 35,727 cells (34,301 after synthesis), 5,441 flops, 97 clock gates, one 4096 x 16 SRAM; 627,986 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
+| usher_mod routed | as usher_demod | setup +3.061 ns (slow), +6.748 ns (fast); hold +0.310 ns (slow), +0.113 ns (fast); 0 DRC errors, 0 unrouted nets; 5,100 cells, 319 flops, 10 clock gates, 64,007 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
+| gate-level: one top-level scenario on the synthesized and the routed netlist | passes | usher_demod: gls_smoke (one channel, 64 kbit/s) on both netlists, 1 frame matched the model, LOCK after 249.5 bit periods (limit 496), 211,015 cycles with no X on a control output; usher_mod: 520,992 cycles, 32,506 samples and 6 cfg writes as its cycle model, 0 mismatches, on both netlists | `make gls-synth gls-routed`, `make gls-mod` |
+| gate-level: reset from X, control outputs known after reset | every one known | usher_demod: every control output (s_smp_ready, s_cfg_ready, m_frm_valid, first, last, sum_ok, err_input, err_overrun, lock, m_sts_valid) known from reset edge 1 of 8, synthesized and routed; usher_mod: known from reset edge 0 of 8, both netlists | `make gls-xprop`, `make gls-mod` |
+| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 3.852 mW, all eight 11.692 mW: 32.9 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load) | `make power` |
 
 ## Known issues
 
@@ -152,31 +163,66 @@ Each figure names the make target that measured it; the targets are the requirem
 - **Timing loop: the phase clamp at mid-bit cuts retarding steps**, so the timing
   wanders about 0.04 bit RMS at 1 to 8 kbit/s. In the receiver model at 12 dB the timing
   misses the 256-bit settle budget on 2 of 40 links at 1 kbit/s and 3 of 40 at 8 kbit/s,
-  and in one of four 2,000-bit runs at 1 kbit/s a bit was repeated (a slipped bit makes
-  that frame fail its checksum: it goes out with sum_ok low, never marked good). The RTL
-  runs did not show it. This is a limit of the bit synchronizer's structure
-  (specification, Bit synchronizer); the settings only reduce it.
+  and in one of four 2,000-bit runs at 1 kbit/s a bit was repeated. A slipped bit puts
+  the next sync word one bit off, which the sync-word check at cfg makes a miss, so the
+  frame closes with sum_ok low and the channel falls back to SCAN after MISS_LIMIT
+  misses: frames are lost, none is marked good (top_bit_slips drives such slips on the
+  line). loop_stability and loop_agc_steps print
+  timing settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit
+  periods; printed, not checked; no slip and no bit error in those runs). This is a
+  limit of the bit synchronizer's structure (specification, Bit synchronizer).
+- **Two cycle slips in one frame slot can leave a complemented frame marked good**: the
+  frame close catches a single Costas cycle slip anywhere in a frame (its sync word, its
+  data, the next sync word). With one slip in a frame's sync word and a second between
+  its sum1 word and the SYNC_ERRS-th bit of the next sync word, the frame is complemented
+  whole and the next sync word matches in the old polarity: 4 of 925 such slip pairs in
+  the receiver model. No slip was seen after the loop budgets in any loop test at 12 dB.
+  This and the next three items are line events or settings that the specified
+  Fletcher-32 and framing cannot tell from good data; the block marks good only what
+  passes both the checksum and the next sync word.
+- **A sync word configured as the complement of the line's** locks with the opposite
+  polarity and delivers every frame complemented with sum_ok high: Fletcher-32 modulo
+  65535 cannot see a complement, and the block cannot tell the transmitter's word. A
+  configuration error, not a line event.
+- **Sync words whose pattern repeats after 9 to 16 bits** pass the check at cfg (it
+  covers offsets 1 to 8) and can lock that far off if the line bits before three sync
+  words in a row agree with the word's pattern (about 2 % per frame for a 12-bit period);
+  such a frame may close good. The standard words (0x1ACFFC1D, 0xFE6B2840) have no such
+  pattern. Reasoned from the specification's formulas, not tested.
+- **A payload that carries the sync word at the same offset in every frame** can hold a
+  false LOCK there: CHECK and VERIFY pass, and nothing leaves LOCK on checksum failures,
+  so every frame goes out with sum_ok low until a cfg write. Reasoned, not tested; with
+  the planted words at random offsets (top_sync_in_payload) every false candidate fell
+  back.
+- **Frame close costs**: every frame goes out 32 bit periods after its sum1 word; a good
+  frame whose next sync word has more than SYNC_ERRS bit errors goes out with sum_ok low
+  (about 7e-5 of the frames at 6 dB Eb/N0); a frame whose slot has not closed when a cfg
+  write to its channel applies is not delivered (specification, Frame close).
 - **unit_issue_reset_ready, unit_cfg_store_reset_ready fail** (listed): both ready
   outputs stay low in the first cycle after reset, so that no transfer is taken and
   then lost by the reset; a ready high in that cycle would need a combinational path
   from `rst` to an output. The specification (Errors and reset) says so; the tests
   expect ready high in that cycle.
-- **Rate and length change at 1 kbit/s uses N = 1, not 256 words**: the scenario
-  usecase_rate_change goes 8 kbit/s with 64 words, 64 kbit/s with 32 words, then
-  1 kbit/s with a new sync word and N = 1, because a 256-word frame at 1 kbit/s lasts
-  4.16 s of line time and LOCK needs three of them (over a billion cycles). No top-level
-  test sends a 256-word frame; unit_frame_queue and unit_frame_out do at unit level.
-- **Fletcher-32 modulo 65535 does not detect a frame whose every word is
-  complemented**; this arises only when the configured sync word is the complement of
-  the transmitted one (frame sync then locks with the opposite polarity).
+- **Rate and length change at 1 kbit/s uses N = 1, not 256 words**: usecase_rate_change
+  goes 8 kbit/s with 64 words, 64 kbit/s with 32 words, then 1 kbit/s with a new sync
+  word and N = 1, because a 256-word frame at 1 kbit/s lasts 4.16 s of line time and LOCK
+  needs three of them. 256-word frames at the top level run at 32 and 64 kbit/s only
+  (top_max_length).
 - **Status records carry no sequence number**: with a stalling status sink the
   scoreboard matches each record to the earliest equal record of its channel and checks
   that the dropped counts account for every missing record; which channel a dropped
   count belongs to is not checked, and gaps among identical records (steady LOCK) cannot
   be located.
+- **Cycle slips at the top level are phase steps on bit boundaries**: top_slip_and_misses
+  turns the carrier by 180 degrees between two bits, which the receiver cannot tell from
+  a slip; a real slip has a few bad bits while the loop swings through 90 degrees, and a
+  step in mid-bit is not tested. The relock budget after MISS_LIMIT misses is met by
+  construction (three frames), so it is not stressed.
 - **Sync word inside the payload**: top_sync_in_payload produces false candidates on 3 of
-  8 channels only (10 candidates in all, each falling back from CHECK); with a random
-  lead the true sync word came first on every channel.
+  8 channels only (10 candidates in all, each falling back from CHECK); the three
+  64 kbit/s channels with false candidates locked after 1,183 to 1,376 bit periods (the
+  budget is 832): each false candidate costs a frame in CHECK. The scenario checks the
+  lock on the true boundary and the frames, not the budget.
 - **Write-queue bound**: the specification's bound (a channel's words at least 8,729
   cycles apart) does not count timing-loop phase steps, which can shorten a bit; the
   margin is large (the queue drains in more than 7,700 of those cycles). A word that
@@ -184,46 +230,50 @@ Each figure names the make target that measured it; the targets are the requirem
   by unit_frame_out_queue_full and proved formally, but never arises in the top-level
   scenarios. The same-cycle page free and frame start is in the RTL and a cover point,
   but no test is shown to reach it.
-- **Formal proofs of the frame buffer and frame out run at CHANNELS = 1**: at 2 channels
-  PDR did not finish in 15 minutes, so two channels sharing the write queue and the
-  descriptor FIFO are checked by the bound Verilator checkers only.
+- **Formal proofs** (`make formal`): the frame buffer and frame out are proved at
+  CHANNELS 1 (PDR) and 2, 3 and 8 (k-induction with invariants in the harness), at MAXLEN
+  2 and 5, not at 16 channels; frame data through the write queue and the RAM, and the two
+  units connected, are not proved (bound checkers and unit tests cover them). The
+  control-path proof confines the sync word to a set of fixed words; the check itself is
+  proved over every word in a proof of its own.
 - **One mutant waived as equivalent** (c04, the frame buffer's drop state left clear:
   the register is only set when the channel has no page in FILL, and both readers also
   require a FILL page); no eqy proof is claimed (doc/verification_signoff.rst).
-- **Coverage**: two branches are not reached by the coverage runs (the write-queue-full
-  page release in usher_frame_buffer, covered by a formal proof and by
-  unit_frame_out_queue_full, which is not a coverage run; the negative initial-code
-  clamp in usher_agc, which the legal parameters cannot reach at the default widths).
-  The loop, BER, use-case and loopback scenarios are not coverage runs; Icarus runs are
-  not either.
+- **Coverage**: the branches not reached by the coverage runs are listed by
+  `make coverage` (among them the write-queue-full page release, covered by a formal proof
+  and by unit_frame_out_queue_full, which is not a coverage run; the mixer limit, which
+  only SMP_W below 12 reaches). The loop, BER, use-case and loopback scenarios, the
+  top-level scenarios of this release and the Icarus runs are not coverage runs.
 - **Top-level lock-time tolerance**: the scoreboard accepts a lock up to 4 samples
   after the model's, reasoned from the skid and the hazard rule, not derived from the
   RTL.
-- **Repeated code**: the unit testbenches repeat their vector-replay and reporting code,
-  and usher_demod has 17 copies of the clock-gate-plus-bank pattern; the `duplicates`
-  listing shows both. usher_mod's formatter has its own modulo-65535 add beside
-  usher_fletcher (the companion block shares only the DCO and the wrappers).
+- **Repeated code** (the `duplicates` listing): the unit testbenches share their replay,
+  reporting and clock code (157 pairs in tests/unit before, 87 after), but their port
+  lists remain; the reference of the cfg sync-word check is written five times in the
+  testbenches, checkers and formal harness, and the wiring of the issue stage and cfg
+  store four times; usher_demod has 17 copies of the clock-gate-plus-bank pattern;
+  usher_mod's formatter has its own modulo-65535 add beside usher_fletcher.
 - **usher_mod**: CLK_DIV = 64 is not run at block level (run time); the loopback runs
-  without the usher_mod checker (the block tests bind it).
-- **make pnr of usher_demod not finished on this RTL**: a run of the released RTL
-  reached detailed routing when this landed, with 24,390 router violations after the
-  router's first pass (usher_mod's layout converged to none); whether usher_demod's
-  routing converges is not known yet. Before detailed routing its setup slack was
-  +0.27 ns after global routing and its hold slack +0.03 ns at the fast corner after
-  clock-tree synthesis (thin margins); the routed figures are not measured. So
-  the gate-level run on the routed netlist (`make gls-routed`) and the power acceptance
-  (`make power`, use case 4) are not run either. `make gls-synth` and
-  `make gls-xprop-synth` passed on the synthesized netlist of an earlier RTL of this
-  redesign (1 frame matched the model; every control output known after reset from X).
-  A trial of the power flow on that synthesized netlist (no clock tree, no wires,
-  1,000-cycle window) gave one of eight channels at 20 % of the all-enabled figure; it
-  is not the acceptance figure. The die is 1,500 um square for the larger cell area.
-- **Release 1.0 is not declared**: the layout sign-off and the power acceptance above
-  are open.
-- **Tight LOCK margin at 1 kbit/s in top_full_rate**: channel 2 saw a false sync-word
-  candidate and locked after 477.5 of its 496 bit periods; the other 1 kbit/s channels
-  locked after 244 to 276.
-- **Sync word in the payload delays LOCK**: in top_sync_in_payload three 64 kbit/s
-  channels with false candidates locked after 1,183 to 1,376 bit periods (the 256 bit
-  periods + 3 frames budget is 832): each false candidate costs a frame in CHECK. The
-  scenario checks the lock on the true boundary and the frames, not the budget.
+  without the usher_mod checker (the block tests bind it); usher_mod accepts any sync
+  word, so a loopback with a word that usher_demod rejects never locks.
+- **Tight LOCK margins**: in top_full_rate the 1 kbit/s channel 2 locked after 477.5 of
+  its 496 bit periods (the other 1 kbit/s channels after 244 to 276) with no false
+  candidate in its status records, and delivered no frame before the run ended; in
+  top_max_length channel 2 (64 kbit/s, 256-word frames, a lead of almost a whole frame)
+  locked after 12,354.6 of 12,736. Both pass.
+- **Timing slips at the top level are bits lost or repeated on the line**
+  (top_bit_slips): the receiver's own slip, a strobe skipped or repeated by the timing
+  loop, shifts the frame sync the same way but is not driven. A slip undone by a second
+  one in the same frame slot leaves the frame to Fletcher-32 alone (specification,
+  Sync-word check); the one such case in top_bit_slips was caught by the checksum.
+- **The cfg check rejects some sync words** that the requirements do not exclude
+  (specification, Sync-word check): words that match themselves 1 to 8 bits off, about
+  0.01 % of random words at SYNC_ERRS = 2 and 16 % at 7; such a write sets err_input and
+  leaves the channel disabled. The standard words pass at every SYNC_ERRS.
+- **CARRIER_INC is set by the integrator with PHASE_W** (round(0.2 x 2^PHASE_W) for 1 MHz
+  at 5 MS/s); elaboration checks only CARRIER_INC >= 1, so the default at another PHASE_W
+  gives another carrier frequency.
+- **Layout margins**: the routed usher_demod meets setup by 0.736 ns at the slow corner
+  (P8: the frame-state read, correlator and update of partition D) and hold by 0.085 ns
+  at the fast corner; KLayout DRC and LVS sign-off decks were not run (the figures are the
+  router's DRC and the flow's checks, `make pnr`).
