@@ -323,34 +323,38 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage``, 392 s on this machine with other jobs running): lines 532 of
-533 (99.8 %), branches 247 of 249 (99.2 %), all 28 cover points hit.
+Result (``make coverage``, run alone after the release's ``.ci/run``, with other jobs
+on the machine): lines 535 of 536 (99.8 %), branches 255 of 257 (99.2 %), all 31 cover
+points of the plan hit. The ``.ci/run`` itself, before the mixer at SMP_W = 8 joined the
+coverage runs, gave 535 of 536 lines and 253 of 257 branches (98.4 %): the two branches
+of the mixer's limit are reached only below SMP_W = 12.
 
-====================  ===============  ==============
-file                  lines            branches
-====================  ===============  ==============
-usher_agc.v           25/25 100.0 %    37/38 97.4 %
-usher_bit_sync.v      10/10 100.0 %    16/16 100.0 %
-usher_carrier_lock.v  3/3 100.0 %      6/6 100.0 %
-usher_cfg_store.v     33/33 100.0 %    10/10 100.0 %
-usher_clock_gate.v    3/3 100.0 %      2/2 100.0 %
-usher_costas_loop.v   6/6 100.0 %      10/10 100.0 %
-usher_ctx_rf.v        2/2 100.0 %      (none)
-usher_dco.v           28/28 100.0 %    10/10 100.0 %
-usher_demod.v         124/124 100.0 %  25/25 100.0 %
-usher_fifo.v          23/23 100.0 %    13/13 100.0 %
-usher_fletcher.v      12/12 100.0 %    14/14 100.0 %
-usher_fll.v           1/1 100.0 %      2/2 100.0 %
-usher_frame_buffer.v  84/85 98.8 %     28/29 96.6 %
-usher_frame_out.v     28/28 100.0 %    9/9 100.0 %
-usher_frame_sync.v    52/52 100.0 %    21/21 100.0 %
-usher_integrator.v    3/3 100.0 %      6/6 100.0 %
-usher_issue.v         63/63 100.0 %    21/21 100.0 %
-usher_out_reg.v       15/15 100.0 %    8/8 100.0 %
-usher_ram_1p.v        6/6 100.0 %      4/4 100.0 %
-usher_status.v        11/11 100.0 %    5/5 100.0 %
-total                 532/533 99.8 %   247/249 99.2 %
-====================  ===============  ==============
+====================  =================  ==============
+file                  lines              branches
+====================  =================  ==============
+usher_agc.v           25/25 100.0 %      37/38 97.4 %
+usher_bit_sync.v      10/10 100.0 %      16/16 100.0 %
+usher_carrier_lock.v  3/3 100.0 %        6/6 100.0 %
+usher_cfg_store.v     33/33 100.0 %      10/10 100.0 %
+usher_clock_gate.v    3/3 100.0 %        2/2 100.0 %
+usher_costas_loop.v   6/6 100.0 %        10/10 100.0 %
+usher_ctx_rf.v        2/2 100.0 %        (none)
+usher_dco.v           28/28 100.0 %      10/10 100.0 %
+usher_demod.v         124/124 100.0 %    25/25 100.0 %
+usher_fifo.v          23/23 100.0 %      13/13 100.0 %
+usher_fletcher.v      12/12 100.0 %      16/16 100.0 %
+usher_fll.v           1/1 100.0 %        2/2 100.0 %
+usher_frame_buffer.v  84/85 98.8 %       28/29 96.6 %
+usher_frame_out.v     28/28 100.0 %      9/9 100.0 %
+usher_frame_sync.v    52/52 100.0 %      21/21 100.0 %
+usher_integrator.v    3/3 100.0 %        6/6 100.0 %
+usher_issue.v         64/64 100.0 %      23/23 100.0 %
+usher_mixer.v         2/2 100.0 %        4/4 100.0 %
+usher_out_reg.v       15/15 100.0 %      8/8 100.0 %
+usher_ram_1p.v        6/6 100.0 %        4/4 100.0 %
+usher_status.v        11/11 100.0 %      5/5 100.0 %
+total                 535/536 99.8 %     255/257 99.2 %
+====================  =================  ==============
 
 Not reached, and not excluded, since a test could reach them:
 
