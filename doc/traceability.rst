@@ -23,8 +23,9 @@ names registered in ``tests/*/*.mk`` and ``tests/unit/*.mk`` (``make -n test`` l
 them).
 
 What was read and run. No simulation, synthesis, proof or layout was run for this
-document. Read: the specification, the README, the test plans and the flow notes of this
-tree; the RTL where a row names it; the registrations in the make fragments; the
+document. Read: the specification, the README (its "Measured figures" and "Known
+issues"), the test plans and the flow notes of this tree (``doc/implementation_flow.rst``
+"Measured figures"); the RTL where a row names it; the registrations in the make fragments; the
 scenario files ``tests/cases/top_max_length.json``, ``top_slip_and_misses.json``,
 ``top_cfg_full_rate.json`` and ``usecase_bad_input.json`` with the testbench code that
 acts on their keys (``tests/top/tb_scoreboard.sv``, ``tb_protocol_monitor.sv``,
@@ -34,28 +35,30 @@ files; ``tests/gls/gls_mod.mk``. For the other tests named, the entries rest on
 their test plans, their check scripts and the verdicts and ``FIGURE`` lines of their
 logs; their testbenches were not read for this document.
 
-Logs read. The logs of one full ``make test`` of this tree, read as its tests
-finished; the "run read" below is that run, and the `Test run read`_ section lists
-which tests had finished and their verdicts. A test that had not finished is marked
-**not finished**, never met. No log of ``make lint``, ``elab``, ``coverage``,
-``formal``, ``mutants``, ``synth``, ``pnr``, the gate-level targets or ``make power`` of
-this tree was read; where a row gives such a figure, it names the document that records
-it and says whether that record is of this RTL.
+Logs read. The log of one full ``.ci/run`` of this release on a clean clone (``make
+lint``, ``test``, ``elab``, ``coverage``, ``formal``, ``mutants``) and the log and
+``FIGURE`` lines of each of its tests: the "run read" below is that run, and the `Test
+run read`_ section gives its verdicts. The clone's ``rtl/`` is this tree's, file for file;
+its tests differ in three places: top_bit_slips was registered after the run, the coverage
+runs now add the mixer at SMP_W = 8, and the mutant table's c04 reason was corrected.
+Read as well, of runs made alone on this tree afterwards: the log of top_bit_slips, the
+log of ``make coverage`` with the mixer at SMP_W = 8, and the log of the gate-level and
+power targets (``gls-synth``, ``gls-routed``, ``gls-xprop-synth``, ``gls-xprop-routed``,
+``power``) on the netlists of the sign-off layout. No log of ``make pnr-demod``,
+``pnr-mod`` or ``gls-mod`` was read: their figures are those that the README and
+``doc/implementation_flow.rst`` record for this release's RTL.
 
 Status.
 
-* **met**: built, and the named tests check it and passed in the run read; a figure is
-  the run's, with the make target that measured it.
-* **recorded**: a make target outside ``make test`` whose passing run on this RTL a test
-  plan or the flow notes record; no log of it was read here.
-* **earlier RTL**: the last recorded result is of an RTL without this tree's frame close,
-  sync-word check, mixer limit and apply-cycle head rule; not run on this one.
+* **met**: built, and the named tests or targets check it and passed in the run read
+  (top_bit_slips, the SMP_W = 8 coverage figure and the gate-level and power targets in
+  the runs alone named above); a figure is that run's, with the make target that
+  measured it.
+* **recorded**: a make target outside ``make test`` whose passing run on this RTL the
+  README or the flow notes record; no log of it was read here.
 * **listed**: not met, or met with a weakness, and the README's known issues say so (the
   entry is named).
 * **missing**: not built, not tested or not measured, and not in the known issues.
-* **being measured**: the layout, gate-level and power figures of usher_demod, which a
-  run of this RTL is producing; the README has no figure of this RTL yet.
-* **not finished**: registered in ``make test``; its result was not in the run read.
 * **later**: a companion block that the requirements place after release 1.0.
 
 Where a figure's target is not the requirements' own (a design target of the
@@ -88,17 +91,17 @@ Features and interfaces
        usher_costas_loop
      - loop_acquisition (every strobe equals the model, settle against the line truth)
      - unit_dco, unit_mixer, unit_costas_loop, unit_fll, unit_carrier_lock
-     - README (earlier tree): carrier settled in 43.9 .. 131.6 bit periods, budget 256 (make
-       test, loop_acquisition)
-     - not finished (loop_acquisition); unit tests passed
+     - carrier settled in 43.9 .. 131.6 bit periods, budget 256; 8 of 8 channels bit exact
+       against the model (118,402 strobes) (make test, loop_acquisition)
+     - met
    * - Early-late gate bit synchronization
      - 5.3, 5.8
      - usher_bit_nco, usher_bit_sync
      - loop_acquisition, loop_stability
      - unit_bit_nco, unit_bit_sync
-     - README (earlier tree): timing settled in 16.0 .. 184.4 bit periods (make test,
+     - timing settled in 16.0 .. 184.4 bit periods, budget 256 (make test,
        loop_acquisition)
-     - listed ("Timing loop: the phase clamp"); loop tests not finished; see Findings (c)
+     - met; listed ("Timing loop: the phase clamp"); see Findings (c)
    * - 32-bit sync-word frame synchronization
      - 6
      - usher_frame_sync
@@ -122,7 +125,7 @@ Features and interfaces
        rejected)
      - unit_cfg_store (rate words at both limits and one beyond), unit_bit_nco
      - -
-     - met for the rate-word range; loop_stability not finished
+     - met
    * - s_smp: channel number and 12-bit signed sample, valid/ready
      - 3, 4.2
      - usher_issue
@@ -138,7 +141,7 @@ Features and interfaces
      - unit_cfg_store and its variants, unit_cfg_store_sync0, _sync7 (sync-word check at
        both ends of the SYNC_ERRS range)
      - -
-     - met (usecase_rate_change not finished); the block adds s_cfg_carrier_kf (frequency
+     - met; the block adds s_cfg_carrier_kf (frequency
        aid, 5.6) and rejects sync words that fail the sync-word check (4.3), which the
        requirements do not ask for: see Findings (b)
    * - m_frm: channel, 16-bit word, first, last, sum_ok on the last word
@@ -166,10 +169,10 @@ Features and interfaces
      - usher_demod (illegal values stop elaboration)
      - top_one_channel (1), top_full_rate and top_cfg_full_rate (16), the others at 8
      - unit_issue_ch1, _ch16, unit_cfg_store_ch1, _ch16, unit_issue_cfg_rate (16),
-       unit_issue_cfg_rate_ch8; make elab at 1, 8, 16 and stop at 0 and 17 (no log of this
-       tree read); make lint at 1 and 16 (not read)
+       unit_issue_cfg_rate_ch8; make elab at 1, 8, 16 in both views and stop at 0 and 17
+       (PASS); make lint at 1 and 16 (PASS)
      - -
-     - met (elab and lint not read)
+     - met
    * - SMP_W = 12
      - 2, 5.2
      - all datapath units
@@ -193,7 +196,7 @@ Features and interfaces
      - loop tests (trace equals the model)
      - unit_dco (every entry against floating point), two width variants
      - -
-     - met at unit level; the loop tests did not finish
+     - met
    * - MAXLEN = 256 words
      - 2, 7
      - usher_frame_sync, usher_frame_buffer, usher_frame_out
@@ -229,8 +232,10 @@ Features and interfaces
      - flow/config.mk, flow/constraint.sdc, usher_ram_1p, usher_clock_gate
      - -
      - unit_ram_1p, unit_clock_gate (simulation views)
-     - routed slack per corner, DRC, area: being measured (make pnr, pnr-demod)
-     - being measured
+     - setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns (slow / fast), 0 DRC, 0 unrouted,
+       35,727 cells, 97 clock gates (make pnr, pnr-demod; README and
+       implementation_flow.rst)
+     - recorded
    * - One sample per clock: 16 channels at 5 MS/s fill it exactly
      - 4.1, 4.2
      - usher_issue
@@ -294,26 +299,25 @@ The two parts built first
      - usher_dco, usher_costas_loop, usher_agc
      - loop_acquisition, loop_agc_steps, loop_level_sweep
      - unit_dco, unit_costas_loop, unit_agc and their variants
-     - README (earlier tree): AGC steps after settling, at most 1 per 1,000 bits: 0 .. 0.10
-       (make test, loop_agc_steps): a design target
-     - not finished (loop tests); unit tests passed; loop_level_sweep fails its cross-level
-       settle check: listed
+     - AGC steps after settling, at most 1 per 1,000 bits: 0 .. 0.10 (make test,
+       loop_agc_steps): a design target
+     - met; loop_level_sweep fails its cross-level settle check: listed
+       (tests/known_failures.txt)
    * - Loop stable from 78 to 5,000 samples per bit
      - 5.9
      - usher_costas_loop, usher_bit_sync, usher_agc
      - loop_stability (78, 156, 625, 2,500, 5,000 samples per bit)
      - model_loop_acquisition_1k, model_loop_agc_steps (receiver model only)
-     - README (earlier tree): no slip after the budget, 25,345 bits at 78, 144 at 5,000
-       (make test, loop_stability)
-     - not finished (loop_stability); the model checks passed
+     - no slip and no bit error after the budget, 25,345 bits at 78, 144 at 5,000 (make
+       test, loop_stability)
+     - met
    * - Integrate-and-dump accumulators sized for 5,000 samples
      - 5.4
      - usher_integrator
      - loop_fullscale
      - unit_integrator (5,000 full-scale products of each sign, chained)
-     - README (earlier tree): largest running sum 3,316,046 of 16,777,215 (make test,
-       loop_fullscale)
-     - not finished (loop_fullscale); unit_integrator and the mixer tests passed
+     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
+     - met
 
 Use cases and acceptance tests
 ==============================
@@ -349,8 +353,11 @@ Use cases and acceptance tests
        fs_good_close_confirmed); model_selfcheck (a slip at any bit of three frames)
      - top_slip_and_misses: 114 frames matched, 22 with sum_ok low, 5 of them complemented,
        none marked good differs from a transmitted frame; top_max_length: the 3 corrupted
-       frames low, 45 good; unit_fletcher: 821 frames, 180 closed good (make test)
-     - met for one slip per frame slot and for line errors; ber_64k not finished; two slips
+       frames low, 45 good; unit_fletcher: 821 frames, 180 closed good (make test);
+       top_bit_slips (line bits lost or repeated, run alone): 148 matched, 26 with sum_ok
+       low, none marked good
+     - met for one slip per frame slot, for line errors and for timing slips on the line;
+       two slips
        in one frame slot still leave a complemented frame marked good (specification 6): see
        Findings (c)
    * - Use case 1 acceptance: 8 channels at 1, 8 and 64 kbit/s, +-200 Hz, random timing
@@ -374,7 +381,7 @@ Use cases and acceptance tests
        top_slip_and_misses (inverted hits in LOCK flip the polarity)
      - unit_frame_sync; make formal (frame_sync)
      - -
-     - met (loop_inverted not finished)
+     - met
    * - Use case 2: CHECK and VERIFY need the word at the next two boundaries, then LOCK
      - 6
      - usher_frame_sync
@@ -408,17 +415,17 @@ Use cases and acceptance tests
      - -
      - 1 kbit/s 254.9, 333.8, 338.4 (limit 544); 8 kbit/s 468.8, 580.7 (832), 853.8 (1,216);
        64 kbit/s 1,480.0 (1,984), 2,862.3 (3,520) bit periods (make test, top_acceptance)
-     - met; thin margins: top_full_rate channel 2 at 477.5 of 496 (listed), top_max_length
-       channel 2 at 12,354.6 of 12,736 (not listed); usecase_rate_change and the loopback
-       runs not finished
+     - met; thin margins: top_full_rate channel 2 at 477.5 of 496, top_max_length channel
+       2 at 12,354.6 of 12,736 (both listed, "Tight LOCK margins"); usecase_rate_change
+       (341.7 .. 2,357.1) and the loopback runs within their limits
    * - Use case 3 acceptance: 8 channels x 20,000 bits at 64 kbit/s, three Eb/N0 points,
        BER within 1 dB of Q(sqrt(2 Eb/N0)) (SciPy)
      - verification_usecases.rst
      - usher_demod
      - ber_64k (at least 20,000 payload bits per channel checked; both directions)
      - model_loop_ber (receiver model)
-     - README (earlier tree): 6 dB -0.45, 7 dB -0.44, 8 dB -0.24 dB (make test, ber_64k)
-     - not finished (ber_64k); model_loop_ber passed
+     - 6 dB -0.45, 7 dB -0.44, 8 dB -0.24 dB, about 171,500 bits each (make test, ber_64k)
+     - met
    * - Use case 4: a disabled channel or an empty cycle writes no context; datapath
        registers hold through enables
      - 4.1, 9
@@ -435,15 +442,15 @@ Use cases and acceptance tests
        same window load)
      - make power (two routed-netlist runs)
      - -
-     - power ratio: being measured (make power)
-     - being measured
+     - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power)
+     - met
    * - Use case 5: a cfg write resets only its own channel to SCAN
      - 4.3
      - usher_cfg_store, usher_issue
      - usecase_reconfig, usecase_rate_change, top_cfg_full_rate
      - unit_cfg_store (other channels untouched); make formal (ctrl)
      - -
-     - met (usecase_rate_change not finished)
+     - met
    * - Use case 5 acceptance: the other channels stay in LOCK and lose no frame
      - verification_usecases.rst, verification.rst 5.2
      - usher_demod
@@ -456,8 +463,8 @@ Use cases and acceptance tests
        frame matched; top_cfg_full_rate: lock never fell on the 11 channels not written, 7
        to 18 consecutive frames each; rewritten channels relocked after 347.4 to 539.6 bit
        periods (budgets 640, 832) (make test)
-     - met (usecase_rate_change not finished); usecase_reconfig and top_cfg_full_rate have
-       no README row
+     - met; usecase_reconfig has no README row (top_cfg_full_rate's figure stands in the
+       README's s_smp_ready row)
    * - Use case 6: a sample with a channel number at or above CHANNELS is dropped and
        flagged
      - 4.2, 8
@@ -517,7 +524,7 @@ Corner cases
        (channel 3 inverted, with slips)
      - unit_frame_sync
      - -
-     - met (loop_inverted not finished)
+     - met
    * - Back-to-back samples on one channel
      - 4.2
      - usher_issue
@@ -525,15 +532,14 @@ Corner cases
        (cfg write behind a burst)
      - unit_issue
      - -
-     - met (usecase_rate_change not finished)
+     - met
    * - Full-scale input at 1 kbit/s, accumulators at their extremes
      - 5.2, 5.4
      - usher_integrator, usher_mixer
      - loop_fullscale (full scale, clipped carrier, square waves)
      - unit_integrator; unit_mixer_smp8, _smp11 (the mixer limit at x = -2^(SMP_W-1))
-     - README (earlier tree): largest running sum 3,316,046 of 16,777,215 (make test,
-       loop_fullscale)
-     - not finished (loop_fullscale); unit_integrator and the mixer tests passed
+     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
+     - met
 
 Verification environment
 ========================
@@ -574,8 +580,8 @@ Verification environment
        verification.rst 6
    * - Yosys and OpenROAD-flow-scripts for implementation
      - flow/
-     - make elab (no log of this tree read), make synth, make pnr
-     - being measured (make pnr of usher_demod)
+     - make elab (PASS), make synth, make pnr
+     - met (make pnr-demod recorded)
 
 CI and sign-off rules
 =====================
@@ -591,36 +597,40 @@ CI and sign-off rules
    * - lint: Verilator -Wall and slang, every waiver with a reason (rtl/lint_waivers.vlt),
        Verible format check
      - make lint
-     - no log read for this document
-     - not read here
+     - PASS: Verilator -Wall and slang at the defaults and at CHANNELS 1, 16, SMP_W 8, 16,
+       MAXLEN 300, PHASE_W 20, 28, usher_mod at its settings, Verible check of 120 files;
+       the waivers' reasons were not read here
+     - met
    * - test: self-checking unit and top-level tests, directed and random on fixed seeds,
        bad input, reset in operation, random initial state, assertions on, measuring the
        targets
      - make test
-     - run read: 137 tests registered, 127 finished: 125 passed, 2 failed
-       (unit_issue_reset_ready, unit_cfg_store_reset_ready, both in
-       tests/known_failures.txt); 10 did not finish (the six loop tests, ber_64k,
-       usecase_rate_change, loopback_clean, loopback_noise); see `Test run read`_
-     - listed (two known failures); not finished for 10 tests
+     - run read: 137 tests registered, 134 passed, 0 failed, 3 known failures
+       (loop_level_sweep, unit_issue_reset_ready, unit_cfg_store_reset_ready, all in
+       tests/known_failures.txt); top_bit_slips, registered since, passed run alone; see
+       `Test run read`_
+     - met; listed (three known failures)
    * - elab: no unintended latch, combinational loop, undriven or multiply driven net
      - make elab
-     - no log of this tree read; the last log read, of an earlier RTL, passed (usher_demod
-       at CHANNELS 1, 8, 16 in both views, stops at 0 and 17; usher_mod at six settings)
-     - earlier RTL
+     - PASS in the run read: usher_demod at CHANNELS 1, 8, 16 in both views (latches only in
+       the clock-gate model), stops at 0 and 17; usher_mod at six settings in both views,
+       its ten illegal settings stopped
+     - met
    * - CI time: about ten minutes for lint, test, elab; about half an hour with the three
        later targets
      - (the CI command)
-     - README: the six targets took about 28 minutes, make test alone 21 minutes, on an
-       earlier tree; the run read did not finish, so it gives no time
-     - not measured on this tree; no make target measures it
+     - the run read (lint, test, elab, coverage, formal, mutants) took 31 min 56 s of wall
+       time on a machine shared with other jobs; its log gives no time per target
+     - met for the whole run (about half an hour); the ten minutes of lint, test and elab
+       not measured apart; no make target measures it
    * - coverage: 90 % of lines and branches, every exclusion with a reason, the plan's cover
        points
      - make coverage
-     - README: 99.8 % lines, 99.2 % branches, 28 of 28 cover points, no exclusion, on an
-       earlier RTL; the plan now has 31 cover points, and the three of the sync-word check
-       have not been counted by make coverage (verification_signoff.rst 2: hit in coverage
-       builds of two of its runs only)
-     - earlier RTL
+     - run read: 99.8 % lines, 98.4 % branches (usher_mixer 2 of 4: its limit needs SMP_W
+       below 12), 31 of 31 cover points hit; run alone afterwards with the mixer at SMP_W = 8
+       added: 99.8 %, 99.2 % (255 of 257; not reached: one usher_agc branch and the frame
+       buffer's line 235), 31 of 31 (make coverage)
+     - met
    * - formal: SymbiYosys proves the key control properties, each also as concurrent SVA in
        Verilator
      - make formal
@@ -629,37 +639,38 @@ CI and sign-off rules
        and 8 by k-induction, FIFO at depth 1 .. 4, and the sync-word check over every
        32-bit word at SYNC_ERRS 0, 2 and 7, 1.3); SVA twins in 1.1, none for the harness
        invariants (1.2). The control-path proof takes the sync word from six fixed words
-       only; the sync-check proof covers the rest. README: "8 of 8 proved", of an earlier
-       tree
-     - recorded (no log read); CHANNELS 16 not proved (the plan says so)
+       only; the sync-check proof covers the rest. Run read: 19 of 19 proved (make formal)
+     - met; CHANNELS 16 not proved (the plan and the README's known issues say so)
    * - mutants: 30 one-line faults drawn with shuf, half in control logic, one table,
        copies only; a survivor gets a test or an equivalence proof; at most two waived
      - make mutants
-     - README: 29 killed, 1 waived as equivalent with a reason (c04), on an earlier RTL;
-       the table's line numbers follow this RTL, and the c04 reason still says the frame
-       is committed "at sum1" where the RTL now commits at the frame close
-     - earlier RTL; listed (no eqy proof for c04)
+     - run read: 29 of 30 killed, 1 waived as equivalent with a reason (c04) (make mutants);
+       that run's c04 reason said the frame is committed "at sum1"; this tree's table says
+       "at the frame close", as the RTL does (the mutation itself is the same)
+     - met; listed (no eqy proof for c04)
    * - pnr: every block routed, no router DRC violation, no negative setup or hold slack at
        slow and fast, 80 MHz, delays on all ports
      - make pnr
      - usher_mod: setup +3.061 / +6.748 ns, hold +0.310 / +0.113 ns, 0 DRC, 0 unrouted
-       (pnr-mod, README and implementation_flow.rst; log not read); usher_demod: being
-       measured (pnr-demod)
-     - recorded for usher_mod; being measured for usher_demod
+       (pnr-mod); usher_demod: setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns, 0 DRC,
+       0 unrouted, 35,727 cells, 97 clock gates (pnr-demod); both from the README and
+       implementation_flow.rst, logs not read
+     - recorded
    * - The synthesized netlist passes one top-level test; from X in Icarus it leaves reset
        with every control output known
      - make gls-synth, gls-xprop; make gls-mod
-     - usher_demod: gls-synth and gls-xprop-synth passed on an earlier RTL
-       (implementation_flow.rst); on this RTL being measured. usher_mod: gls-mod-synth,
-       -routed, -xprop-synth, -xprop-routed PASS (implementation_flow.rst; log not read)
-     - being measured for usher_demod; recorded for usher_mod
+     - usher_demod: gls-synth, gls-routed, gls-xprop-synth, gls-xprop-routed PASS on the
+       netlists of the sign-off layout (log read for the verdicts; figures in
+       implementation_flow.rst). usher_mod: gls-mod-synth, -routed, -xprop-synth,
+       -xprop-routed PASS (implementation_flow.rst; log not read)
+     - met for usher_demod; recorded for usher_mod
    * - Failing paths fixed in the RTL, not by relaxing the clock; every timing exception
        with a reason
      - make pnr
      - flow/constraint.sdc read: 12.5 ns, 3.75 ns on every port, no exception;
        flow/config.mk adds cell padding, a 30 % global-routing reserve and a 0.1 ns hold
        repair margin (placement and routing settings, not timing exceptions)
-     - met (constraints); the routed result is being measured
+     - met (constraints); the routed result meets them (pnr row, recorded)
    * - One known-issues list: failing tests, missed targets, features not built, a line and
        a reason each
      - -
@@ -668,10 +679,13 @@ CI and sign-off rules
    * - A release has all its features and no known data corruption or hang; README and
        specification say version 1.0
      - -
-     - neither the README nor the specification names a version; the README says release
-       1.0 is not declared; one known corruption path stands in the specification
-       (Findings (c))
-     - open
+     - the README and both specifications say version 1.0; every feature of the
+       requirements is built and tested at the top level; the undetected error patterns
+       of Findings (c) (two slips in one frame slot, a configured complement word,
+       periodic sync words, a fixed-offset sync word in the payload) are listed in the
+       README as line events or settings that the specified checksum and framing cannot
+       tell from good data
+     - met, with those items listed
    * - Targets never rewritten from results; documents say what was run
      - -
      - README figures and targets read against the requirements
@@ -692,7 +706,7 @@ House style and repository
      - rtl/ read by search: one module per file, no ``initial`` block, no asynchronous
        reset; the new include ``rtl/usher_popcount.vh`` holds one function, included
        inside the bodies of usher_frame_sync and usher_cfg_store; make lint and make elab
-       cover the rest (not read here)
+       (PASS in the run read) cover the rest
      - met where searched
    * - ``s_`` and ``m_`` bus prefixes, ``_reg`` and ``_next`` registers, named constants
        and states, one port or statement per line, descriptive names, headers of one to
@@ -767,10 +781,9 @@ Companion blocks
 Test run read
 =============
 
-The logs read are those of one ``make test`` of this tree. Of the 137 registered tests
-(``make -n test`` lists them), 127 had finished and 10 had not: their logs stop without a
-verdict (five end with the runner's "interrupted" line), and ber_64k left no log. A test
-that had not finished counts as nothing here.
+The logs read are those of the ``make test`` of the ``.ci/run`` above: of its 137
+registered tests, 134 passed, 0 failed and 3 failed as tests/known_failures.txt lists.
+top_bit_slips, registered in this tree since (138 tests), passed in a run of its own.
 
 .. list-table::
    :header-rows: 1
@@ -788,9 +801,11 @@ that had not finished counts as nothing here.
        the reference says (SYNC_ERRS 0: 43 of 167, 7: 95 of 143); unit_issue_cfg_rate 0
        s_smp_ready low cycles over 128 writes (CHANNELS 16) and 120 (CHANNELS 8);
        unit_mixer_smp8, _smp11 8,767 vectors each
-   * - unit_issue_reset_ready, unit_cfg_store_reset_ready
+   * - unit_issue_reset_ready, unit_cfg_store_reset_ready, loop_level_sweep
      - FAIL (known failures)
-     - ready low in the first cycle after reset, as tests/known_failures.txt says
+     - ready low in the first cycle after reset, as tests/known_failures.txt says;
+       loop_level_sweep: 7 cross-level settle checks failed, every channel locked with
+       matched frames
    * - top_smoke, top_smoke_icarus, top_acceptance, top_reset, top_sync_in_payload,
        top_full_rate, top_one_channel
      - PASS
@@ -805,13 +820,18 @@ that had not finished counts as nothing here.
      - bad input: 16 err_input edges as expected, err_overrun once, 9 whole frames
        dropped, the rejected sync word (0x0000FFFF) left channel 5 disabled; reconfig: 137
        frames matched
-   * - loop_acquisition, loop_stability, loop_inverted, loop_fullscale, loop_level_sweep,
-       loop_agc_steps, ber_64k, usecase_rate_change, loopback_clean, loopback_noise
-     - not finished
-     - none; their README figures are of an earlier tree
+   * - loop_acquisition, loop_stability, loop_inverted, loop_fullscale, loop_agc_steps,
+       ber_64k, usecase_rate_change, loopback_clean, loopback_noise
+     - PASS
+     - as in the rows above; loop_inverted 138 frames matched; usecase_rate_change LOCK
+       after 2,357.1 (limit 3,520), 1,333.9 (1,984), 341.7 (496) bit periods
+   * - top_bit_slips (run alone, after the ``.ci/run``)
+     - PASS
+     - 148 frames matched, 0 errors; relock 385.0 .. 574.9 bit periods (limit 832) on the
+       channels read in the log's last lines; the README and verification.rst give the rest
 
 No test of the run read hit its cycle watchdog or its time limit. ``make lint``,
-``elab``, ``coverage``, ``formal`` and ``mutants`` were not part of it.
+``elab``, ``coverage``, ``formal`` and ``mutants`` of the same run passed (rows above).
 
 Findings
 ========
@@ -821,16 +841,17 @@ Findings
 
 Each of these now has a top-level test: MISS_LIMIT, flywheel frames and
 SYNC_ERRS at both sides of the limit (top_slip_and_misses), frames of MAXLEN = 256 words
-(top_max_length), cfg writes at one sample per clock (top_cfg_full_rate) and Costas cycle
-slips after LOCK (top_slip_and_misses). Without one:
+(top_max_length), cfg writes at one sample per clock (top_cfg_full_rate), Costas cycle
+slips after LOCK (top_slip_and_misses) and timing slips on the line (top_bit_slips).
+Without one:
 
-* Use case 4 acceptance (power): the test exists (make power) and is being measured.
-* A timing slip (a repeated or skipped bit) is not driven at any level: the scenarios'
-  ``phase_flips`` turn the carrier, not the bit clock. That a frame after a timing slip
-  meets a miss at its next sync word, and so closes with sum_ok low, rests on the
-  sync-word check (specification 4.3: no window 1 to 8 bits off matches an accepted word
-  in either polarity), whose implementation unit_cfg_store checks; the frame close after
-  such a slip is reasoned, not tested.
+* Use case 4 acceptance (power) is measured by make power on the routed netlist, not by a
+  make test scenario: PASS, ratio 0.329 (limit 0.40).
+* Timing slips are tested on the line: top_bit_slips loses or repeats line bits after
+  LOCK, and every frame after such a slip closes with sum_ok low (7 of them with matching
+  checksum words, marked bad by the next sync word only). The receiver's own strobe slip
+  (a strobe skipped or repeated by the timing loop) is not driven; that it shifts the
+  frame sync the same way is reasoned.
 * A write-queue-full drop never arises at the top level (unit_frame_out_queue_full and
   make formal only; listed, "Write-queue bound").
 * Two cfg writes back to back (s_cfg_ready holding the second off) and a write taken while
@@ -840,28 +861,29 @@ slips after LOCK (top_slip_and_misses). Without one:
 (b) README figures and documents
 --------------------------------
 
-* The README says its targets are the requirements'. These are design targets of the
-  specification instead: no gap inside a frame, AGC steps per 1,000 bits, the 40 dB
-  input level range, the 0.5 dB BER design goal, the settling of each loop within 256
-  bit periods (derived from the LOCK budget) and the model's 1 kbit/s check over
-  20 seeds. The cell and flop counts have no target.
-* The README's figures are of an earlier tree: none comes from a run of this RTL (frame
-  close, sync-word check, mixer limit, apply-cycle head rule). Where the run read repeats a
-  README figure, it agrees: top_full_rate (0 of 43.2 million cycles with s_smp_ready
-  low; channel 2 at 477.5 of 496 bit periods), top_acceptance (the LOCK times, 173 frames)
-  and top_one_channel (732,001 low cycles). The loop, BER, rate-change and loopback
-  figures were not measured on this RTL: those tests did not finish in the run read.
-* The README has no rows for top_max_length, top_slip_and_misses, top_cfg_full_rate
-  and usecase_reconfig (the use case 5 acceptance test); its reconfiguration row is from
-  usecase_rate_change. verification.rst 5 gives figures for the first three.
-* README known issues that no longer hold on this tree: "Rate and length change at 1 kbit/s
+* Now in the README: each design target of the specification is marked "design" (no gap
+  inside a frame, AGC steps per 1,000 bits, the 40 dB input level range, the 0.5 dB BER
+  design goal, the settling of each loop within 256 bit periods and the model's 1 kbit/s
+  check over 20 seeds); the cell and flop counts have target "none".
+* The README's test, coverage, formal and mutant figures now say they are of the
+  ``.ci/run`` of this release. Those checked against the run read agree: the loop
+  settling, AGC steps, stability, full-scale and BER figures, the rate-change LOCK times,
+  top_full_rate, top_acceptance, top_one_channel, coverage (98.4 % in the run, 99.2 % run
+  alone, as the README says) and 19 proofs, 29 mutants killed.
+* The README now has rows for top_max_length, top_slip_and_misses and top_bit_slips, and
+  top_cfg_full_rate in its s_smp_ready row; usecase_reconfig (the use case 5 acceptance
+  test) still has none, its reconfiguration row is from usecase_rate_change.
+* README known issues that did not hold on the earlier tree, now corrected in the README
+  (read again for this update): "Rate and length change at 1 kbit/s
   uses N = 1 ... No top-level test sends a 256-word frame" (top_max_length does now);
   "Fletcher-32 modulo 65535 does not detect a frame whose every word is complemented; this
   arises only when the configured sync word is the complement" (it says nothing of the frame
   close, which now catches complemented frames after a cycle slip, nor of the two-slip case
   of Findings (c) that the close leaves); "Formal proofs of the frame buffer and frame out
   run at CHANNELS = 1" (now also 2, 3 and 8); the formal row "8 of 8" (now 19 runs) and the
-  coverage row "28 of 28 cover points" (now 31, three not yet counted).
+  coverage row "28 of 28 cover points" (now 31). The README now says 256-word frames run in
+  top_max_length, lists the complement word as a configuration error, the two-slip case
+  and the frame close, the proofs at 1, 2, 3 and 8 channels, 19 proofs and 31 cover points.
 * The README does not tell the integrator what changed at the ports: m_frm_sum_ok now needs
   the next sync word in the frame's polarity, a frame leaves 32 bit periods after its sum1
   word, a frame whose slot has not closed when a cfg write of its channel applies is not
@@ -869,29 +891,28 @@ slips after LOCK (top_slip_and_misses). Without one:
   example 0x0000FFFF or 0x55555555) is rejected with err_input. The last is a rule of the
   specification (4.3) that the requirements do not state; the requirements allow any 32-bit
   sync word. It is a reasonable choice for the user (such words would let a slipped frame
-  close good), but it belongs in the README. ``make gls-mod`` is not in the README's "How to
+  close good). The README's known issues now give the frame close's costs and the
+  rejected sync words ("Frame close costs", "The cfg check rejects some sync words"). ``make gls-mod`` is not in the README's "How to
   run".
 * top_max_length's channel 2 locked after 12,354.6 of its 12,736 bit periods (97 % of the
-  budget); like the listed margin of top_full_rate, it is printed, within the limit, and
-  not in the known issues.
+  budget); with top_full_rate's margin it is now listed ("Tight LOCK margins").
 * "usher_demod layout up to global routing" names ``make pnr``, but flow/check_pnr.py
   reads only the finished layout's reports; those figures came from the logs of an
-  unfinished run of an earlier RTL. The synthesis figures (README 33,394 cells, 5,441
-  flops, 97 clock gates, +3.392 ns; implementation_flow.rst 33,236 cells, 5,384 flops,
-  95 clock gates, +2.761 ns for "the current RTL") are both of RTL older than this
-  tree's. Layout, gate-level and power figures of this RTL: being measured.
-* The README known issue "make pnr of usher_demod not finished" describes a run of an
-  earlier RTL (24,390 router violations after the first pass of detailed routing);
-  flow/config.mk now sets cell padding, a global-routing reserve and a hold margin, and the
-  run of this RTL is being measured.
-* Test plans behind the tree: ``doc/verification.rst`` 5 still describes top_full_rate as
-  a 420 ms, 33.6 million-cycle run (the scenario is 540 ms) and gives that run's figures;
-  ``doc/verification_usecases.rst`` gives an older BER table (-0.67 dB at 6 dB), does
-  not list the sync-word write of usecase_bad_input, and repeats the README's wording on
-  complemented frames; ``doc/verification_ctrl.rst`` has no
-  table rows for unit_issue_cfg_rate and its three variants and still says
-  unit_cfg_store_accepted_bad fails (it passed in the run read and is not in
-  tests/known_failures.txt).
+  unfinished run of an earlier RTL. Now the README and implementation_flow.rst both give
+  the finished make pnr-demod run of this RTL: setup +0.736 / +6.164 ns, hold +0.163 /
+  +0.085 ns, 0 DRC, 0 unrouted, 35,727 cells (34,301 after synthesis), 5,441 flops, 97
+  clock gates (recorded, log not read); gls-synth, gls-routed, gls-xprop-synth,
+  gls-xprop-routed and make power PASS (log read: 3.852 mW vs 11.692 mW, ratio 0.329,
+  limit 0.40); pnr-mod and gls-mod PASS (recorded).
+* The README known issue "make pnr of usher_demod not finished" is gone; "Layout margins"
+  now gives the routed margins (setup 0.736 ns slow, hold 0.085 ns fast) and says that
+  KLayout DRC and LVS decks were not run.
+* Test plans: searched again for this update, ``doc/verification.rst`` no longer gives
+  the 420 ms, 33.6 million-cycle top_full_rate run, ``doc/verification_usecases.rst`` no
+  longer the -0.67 dB BER figure, and ``doc/verification_ctrl.rst`` has rows for
+  unit_issue_cfg_rate and no longer says unit_cfg_store_accepted_bad fails (it passed in
+  the run read). Whether verification_usecases.rst lists the sync-word write of
+  usecase_bad_input and how it words complemented frames was not re-read.
 
 (c) Known issues and data corruption or a hang
 ----------------------------------------------
@@ -904,7 +925,7 @@ slips after LOCK (top_slip_and_misses). Without one:
   ``frame_close``, ``frame_confirmed``; usher_fletcher ``sum_ok``) builds it. Checked by
   model_selfcheck (a slip at every bit of three frames never delivers a corrupted frame
   marked good), unit_fletcher and unit_frame_sync, the formal frame-sync proof
-  (``fs_good_close_confirmed``, recorded, log not read) and top_slip_and_misses (PASS in the
+  (``fs_good_close_confirmed``, proved in the run read) and top_slip_and_misses (PASS in the
   run read: 22 frames with sum_ok low as the model says, 5 of them complemented, none marked
   good differs from what was sent). No probe was run for this document.
 * **Open: two slips in one frame slot leave a complemented frame marked good.** The
@@ -913,34 +934,38 @@ slips after LOCK (top_slip_and_misses). Without one:
   complemented frame confirmed (4 of 925 such pairs in the receiver model). That is a known
   path to a corrupted frame marked good, against use case 1 ("no corrupted frame is marked
   good") and the release rule (no known data corruption). Cycle slips are rare at 12 dB
-  (none in loop_stability on an earlier tree), so two within one frame slot are rarer still,
-  but nothing bounds them at low Eb/N0. The README's known issues do not list it. The lead
-  decides whether release 1.0 accepts it as a listed limit.
+  (none in loop_stability of the run read), so two within one frame slot are rarer still,
+  but nothing bounds them at low Eb/N0. The README's known issues now list it ("Two cycle
+  slips in one frame slot can leave a complemented frame marked good"). Whether release
+  1.0 accepts it as a listed limit is a release decision, still open.
 * Configured sync word the complement of the transmitted one (README known issue): SCAN
   locks with polarity 1 and every frame comes out complemented with sum_ok high, since the
   complemented next sync word confirms it. This is the 180 degree ambiguity resolved by
-  the word the user configured, not a fault of the block; the README entry describes it
-  as a Fletcher-32 weakness.
+  the word the user configured, not a fault of the block; the README entry now describes
+  it so ("A sync word configured as the complement of the line's": a configuration error,
+  not a line event).
 * Timing loop phase clamp (listed): a repeated or skipped bit misaligns the frames until
   MISS_LIMIT misses return to SCAN; with the sync-word check and the frame close those
-  frames go out with sum_ok low (reasoned, see (a)), so this is frame loss, not silent
-  corruption.
+  frames go out with sum_ok low, so this is frame loss, not silent corruption. Tested on
+  the line (top_bit_slips); the receiver's own strobe slip is not driven, see (a).
 * Sync word inside the payload (listed): it costs LOCK time only, with random offsets.
   Reasoned, not tested: a payload that carries the sync word at the same offset in every
   frame passes CHECK and VERIFY at the false boundary, and the frame close confirms every
   frame there, so the channel holds LOCK at the false boundary and every frame goes out
   with sum_ok low until a cfg write: nothing leaves LOCK on checksum failures. Not
-  corruption; for that channel a lock-up of delivery.
+  corruption; for that channel a lock-up of delivery. Now listed in the README ("A
+  payload that carries the sync word at the same offset in every frame").
 * A sync word whose pattern repeats only after 9 to 16 bits passes the sync-word check
   and can lock that far off (specification 4.3 estimates about 2 % per frame for k = 12,
-  d_k = 0); frames read there fail their checksums (frame loss). The specification
-  advises words of low autocorrelation; the README does not.
+  d_k = 0); frames read there fail their checksums but by chance (frame loss). Now listed
+  in the README ("Sync words whose pattern repeats after 9 to 16 bits"; it says such a
+  frame may close good, and names the standard words as free of such a pattern).
 * Write-queue bound (listed): a word that finds the queue full drops its frame whole with
   err_overrun. This is neither corruption nor a hang.
 * The other known issues (reset-ready tests, status sequence numbers, the waived mutant,
   coverage gaps, lock-time tolerance, repeated code, usher_mod's CLK_DIV 64, the layout
-  and power runs, the level-sweep check) concern test reach or sign-off, not corruption
-  or a hang. No test of the run read hit its cycle watchdog.
+  margins, the level-sweep check) concern test reach or sign-off, not corruption or a
+  hang. No test of the run read hit its cycle watchdog.
 
 (d) Not built
 -------------
@@ -949,4 +974,4 @@ slips after LOCK (top_slip_and_misses). Without one:
   decommutator, raised-cosine filter): later by the requirements, not 1.0 items.
 * Everything else the requirements name is built. usher_mod's gate-level run is built
   (make gls-mod). The power acceptance and the usher_demod layout and gate-level runs are
-  built as targets and are being measured.
+  built and passed (make power, pnr-demod, gls-synth, gls-routed, gls-xprop).
