@@ -323,11 +323,10 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage``, run alone after the release's ``.ci/run``, with other jobs
-on the machine): lines 535 of 536 (99.8 %), branches 255 of 257 (99.2 %), all 31 cover
-points of the plan hit. The ``.ci/run`` itself, before the mixer at SMP_W = 8 joined the
-coverage runs, gave 535 of 536 lines and 253 of 257 branches (98.4 %): the two branches
-of the mixer's limit are reached only below SMP_W = 12.
+Result (``make coverage`` in the release's ``.ci/run`` on a clean clone): lines 535 of
+536 (99.8 %), branches 255 of 257 (99.2 %), all 31 cover points of the plan hit. The two
+branches of the mixer's limit are reached only below SMP_W = 12, by the mixer run at
+SMP_W = 8; without it the branches were 253 of 257 (98.4 %).
 
 ====================  =================  ==============
 file                  lines              branches
