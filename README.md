@@ -250,9 +250,12 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
   RTL.
 - **Repeated code** (the `duplicates` listing): the unit testbenches share their replay,
   reporting and clock code (157 pairs in tests/unit before, 87 after), but their port
-  lists remain; the reference of the cfg sync-word check is written five times in the
-  testbenches, checkers and formal harness, and the wiring of the issue stage and cfg
-  store four times; usher_demod has 17 copies of the clock-gate-plus-bank pattern;
+  lists remain; the reference function of the cfg sync-word check (`sync_word_accepted`)
+  is written six times, identical, in tb_protocol_monitor, tb_scoreboard,
+  usher_cfg_store_ref_checker, tb_issue_cfg_rate, formal_ctrl and formal_sync_check (one
+  include under tests/checkers/ could serve all six; it needs an include path in the
+  Verilator, Icarus and sby builds), and the wiring of the issue stage and cfg store
+  four times (a testbench-only wrapper could serve); usher_demod has 17 copies of the clock-gate-plus-bank pattern;
   usher_mod's formatter has its own modulo-65535 add beside usher_fletcher.
 - **usher_mod**: CLK_DIV = 64 is not run at block level (run time); the loopback runs
   without the usher_mod checker (the block tests bind it); usher_mod accepts any sync
