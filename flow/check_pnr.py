@@ -11,7 +11,9 @@ NUMBERS = ["clock_period_ns", "ports_in", "ports_out", "max_slew_violations", "m
            "srams", "cell_area_um2", "sram_area_um2", "die_area_um2"]
 NUMBERS += [f"{check}_{kind}_{corner}" for check in ("setup", "hold")
             for kind in ("ws_ns", "failing") for corner in CORNERS]
+NUMBERS += [f"port_hold_{side}_ws_ns_{corner}" for side in ("in", "out") for corner in CORNERS]
 TEXTS = ["design", "check_setup", "ports_constant", "ports_unconstrained"]
+TEXTS += [f"port_hold_{side}_path_{corner}" for side in ("in", "out") for corner in CORNERS]
 TEXTS += [f"{check}_path_{corner}" for check in ("setup", "hold") for corner in CORNERS]
 
 
@@ -83,6 +85,12 @@ def main():
                 if slack < 0 or failing != 0:
                     misses.append(f"{check} at {corner}: worst slack {slack:.3f} ns, {failing:.0f}"
                                   f" failing endpoints, {fields[f'{check}_path_{corner}']}")
+        for side in ("in", "out"):
+            for corner in CORNERS:
+                slack = fields[f"port_hold_{side}_ws_ns_{corner}"]
+                if slack < 0:
+                    misses.append(f"hold at the {side}put ports at {corner}: worst slack {slack:.3f}"
+                                  f" ns, {fields[f'port_hold_{side}_path_{corner}']}")
 
     def figure(key):
         return f"{fields[key]:.0f}" if key in fields else "missing"
@@ -93,6 +101,11 @@ def main():
             print(f"FIGURE pnr_{check}_slack_ns design={design} corner={corner} "
                   f"ws={'missing' if slack is None else f'{slack:.3f}'} "
                   f"failing={figure(f'{check}_failing_{corner}')}")
+    for side in ("in", "out"):
+        for corner in CORNERS:
+            slack = fields.get(f"port_hold_{side}_ws_ns_{corner}")
+            print(f"FIGURE pnr_port_hold_slack_ns design={design} ports={side}put corner={corner} "
+                  f"ws={'missing' if slack is None else f'{slack:.3f}'}")
     print(f"FIGURE pnr_cells design={design} " + " ".join(
         f"{key}={figure(key)}" for key in ("cells", "flops", "clock_gates", "srams",
                                            "cell_area_um2", "sram_area_um2", "die_area_um2")))

@@ -101,6 +101,26 @@ foreach corner $corners {
     report_line ${check}_path_$corner "$start -> $end"
   }
 }
+# Hold at the ports on their own: the paths from the inputs (minimum input delay) and to the
+# outputs (minimum output delay), so that the sign-off shows they are timed and met.
+foreach corner $corners {
+  foreach {side ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
+    if {$side eq "in"} {
+      set paths [find_timing_paths -from $ports -corner $corner -path_delay min -sort_by_slack \
+        -group_path_count 1]
+    } else {
+      set paths [find_timing_paths -to $ports -corner $corner -path_delay min -sort_by_slack \
+        -group_path_count 1]
+    }
+    if {[llength $paths] == 0} {
+      usher_fail "no hold path at the $side ports at the $corner corner"
+    }
+    set path [lindex $paths 0]
+    report_line port_hold_${side}_ws_ns_$corner [format %.3f [get_property $path slack]]
+    report_line port_hold_${side}_path_$corner \
+      "[get_full_name [get_property $path startpoint]] -> [get_full_name [get_property $path endpoint]]"
+  }
+}
 report_line max_slew_violations [sta::max_slew_violation_count]
 report_line max_cap_violations [sta::max_capacitance_violation_count]
 
