@@ -364,10 +364,14 @@ D          miss_count             4              consecutive misses             
 D          sum1, sum2             16 each        Fletcher sums                   0
 D          check_match            1              received checksum words         0
                                                  matched so far (section 6)
+D          sync_seen              1              sync word seen off the          0
+                                                 boundary in this LOCK slot
+                                                 (section 6, False alignment)
+D          suspect_count          SUSPECT_W = 2  consecutive suspect frames      0
 =========  =====================  =============  ==============================  =====================
 
-For 8 channels the context is 8 x 325 = 2,600 bits of flops (A 87, B 75, C 78,
-D 85 bits per channel).
+For 8 channels the context is 8 x 328 = 2,624 bits of flops (A 87, B 75, C 78,
+D 88 bits per channel).
 
 5. Datapath arithmetic (per sample, in this order)
 ==================================================
@@ -724,13 +728,15 @@ CHECK      boundary (bit_count + 1 = L): errs <= E       VERIFY
 CHECK      boundary: otherwise                           SCAN
 VERIFY     boundary: errs <= E                           LOCK; miss_count = 0
 VERIFY     boundary: otherwise                           SCAN
+LOCK       boundary: suspect, suspect_count + 1 =        SCAN; miss_count = 0 (false alignment, below;
+           FALSE_LOCK_FRAMES                             before every other LOCK row)
 LOCK       boundary: errs <= E                           LOCK; miss_count = 0
 LOCK       boundary: errs >= 32 - E                      LOCK; polarity flips; miss_count = 0 (a hit)
 LOCK       boundary: miss, miss_count + 1 < MISS_LIMIT   LOCK; miss_count + 1
 LOCK       boundary: miss, miss_count + 1 = MISS_LIMIT   SCAN; miss_count = 0
 =========  ============================================  ===============================================
 
-(E = SYNC_ERRS.) A *frame boundary* is a bit with fs_state (before the bit) in
+(E = SYNC_ERRS; FALSE_LOCK_FRAMES = 4, a constant of ``rtl/usher_defs.vh``.) A *frame boundary* is a bit with fs_state (before the bit) in
 CHECK, VERIFY or LOCK and ``bit_count + 1 = L``; it also marks every fall back to
 SCAN from those states. At a frame boundary the matched-polarity error count is
 ``sync_errors = 32 - errs`` when fs_state = LOCK and errs >= 32 - E (an inverted
@@ -740,6 +746,57 @@ In CHECK, VERIFY and LOCK the bit counter counts every bit:
 ``bit_count_next = bit_count + 1``, and at the boundary (``bit_count + 1 = L``)
 it returns to 0. In SCAN it stays 0. An inverted match in SCAN resolves the
 180 degree ambiguity of the Costas loop; in LOCK it follows a cycle slip.
+
+False alignment. A payload is user data, and a 32-bit field of it may equal the sync
+word (a constant field, an identifier, a counter that stops) at the same place in
+every frame. SCAN can meet such a copy before the true word, and CHECK and VERIFY
+find it again one frame later each, so the channel locks on a false boundary. There
+the sync word keeps matching, so MISS_LIMIT never ends the LOCK, while every frame
+fails Fletcher-32 and the true sync word passes once per slot at another bit. Two
+context fields track this (both 0 outside LOCK)::
+
+   seen_here     = (errs <= E) or (errs >= 32 - E)     the sync word, either polarity,
+                                                        at this bit
+   sync_seen     LOCK, not a boundary:  sync_seen_next = sync_seen or seen_here
+                 a boundary, and SCAN, CHECK, VERIFY:   sync_seen_next = 0
+   suspect       = not check_match and sync_seen       at a LOCK boundary, from the
+                                                        context before the bit
+   suspect_count LOCK boundary, suspect:                suspect_count + 1
+                 LOCK boundary, not suspect:            0
+                 LOCK, not a boundary:                  unchanged
+                 every other case (SCAN, CHECK, VERIFY,
+                 and the two rows that leave LOCK):     0
+
+A frame is *suspect* when its checksum failed and the sync word also appeared,
+with at most E errors in either polarity, at some bit of its slot other than the
+boundary. FALSE_LOCK_FRAMES = 4 consecutive suspect frames end the LOCK: the
+channel returns to SCAN at that boundary, with miss_count = 0, before the rows that
+judge the sync word there; the frame of that slot closes with sum_ok low, like
+every frame of a false alignment. SCAN resumes with the next bit, and from a false
+boundary the next match on the line is the true sync word.
+
+The rule needs both signs because each alone also marks a true alignment. A
+checksum failure alone is noise: at 6 dB Eb/N0 about three in four 32-word frames fail,
+and at 256 words nearly all do, so a count of failed frames alone would drop a true
+LOCK at the BER points, and frames that a later decoder can still correct (the
+requirements' Reed-Solomon companion) would be lost. An off-boundary match alone
+is a copy in the payload of a true alignment, which passes its checksum. On a
+random payload an off-boundary match has a probability of about 1.2e-7 per bit
+(529 of 2^32 words per polarity), 1.4e-4 for a 32-word slot: four suspect frames in
+a row on a true alignment do not occur. The count starts over at every frame
+that is not suspect, so one good frame ends the case. MISS_LIMIT, three frames by
+default, stays the faster way out after a timing slip (the word then lies one bit
+off the boundary, a miss and a suspect frame at once).
+
+Recovery. Once the true sync word arrives with at most E errors in every frame, a
+false LOCK ends at the close of the fourth LOCK slot that saw it; SCAN then meets
+the true word within one frame (L bits) and CHECK and VERIFY take one frame each,
+so the channel is in LOCK on the true boundary at most 7 frames (7 L bit periods)
+after the start of the first such slot. A false candidate still in CHECK or VERIFY
+when the true word first passes goes on to LOCK first (the copy matches): at most
+9 frames from there. On a clean line a false LOCK therefore costs at most 7 frames
+beyond the acquisition budget of use case 2 (256 bit periods and 3 frames). The
+same holds for a copy of the inverted word, which SCAN takes as an inverted match.
 
 Word events (only in LOCK, between boundaries): when ``c = bit_count + 1`` is a
 multiple of 16 and ``c <= 16 (N + 2)``, word ``k = c/16 - 1`` is complete and
@@ -1008,8 +1065,10 @@ usher_bit_sync #(PHASE_W, SMP_W)
 usher_frame_sync #(MAXLEN, SYNC_ERRS, MISS_LIMIT)
    in ``bit_valid`` (boundary), ``bit_decision``, ``sync_word[32]``,
    ``frame_len[WORD_IDX_W+1]`` (N), ``fs_state``, ``shift_reg``, ``polarity``,
-   ``bit_count``, ``miss_count`` -> out the same fields ``_next`` (unchanged
-   when bit_valid is low), ``word_valid``, ``word_index[WORD_IDX_W+1]`` (k),
+   ``bit_count``, ``miss_count``, ``sync_seen``, ``suspect_count[SUSPECT_W]``,
+   ``check_match`` (the context's, before the bit) -> out the same fields but
+   check_match ``_next`` (unchanged when bit_valid is low), ``word_valid``,
+   ``word_index[WORD_IDX_W+1]`` (k),
    ``word_data[16]``, ``word_first`` (k = 0), ``word_is_data`` (k < N),
    ``word_is_sum2`` (k = N), ``word_is_sum1`` (k = N + 1), ``lock_next``,
    ``frame_boundary`` (a frame boundary of section 6, with bit_valid),

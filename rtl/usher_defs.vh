@@ -81,6 +81,10 @@ localparam [FS_STATE_W-1:0] FS_CHECK = 2'd1;
 localparam [FS_STATE_W-1:0] FS_VERIFY = 2'd2;
 localparam [FS_STATE_W-1:0] FS_LOCK = 2'd3;
 localparam MISS_W = 4;
+// A LOCK on a false alignment (a sync-word copy in the payload) ends after this many
+// consecutive suspect frames: checksum failed and the sync word seen off the boundary
+localparam FALSE_LOCK_FRAMES = 4;
+localparam SUSPECT_W = 2;
 
 // Frame buffer: pages per channel, and the page bits of the RAM address
 // {channel, page, word index}
