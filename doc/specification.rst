@@ -162,6 +162,10 @@ m_sts_dropped          out  8                records dropped (status FIFO full) 
                                              previous record, saturating at 255
 =====================  ===  ===============  ===================================================
 
+The cycle latencies from a sample or cfg write to lock, err_input and err_overrun,
+and from a frame's close to its first word on m_frm, are not specified; lock and each
+flag follow an event of one kind by a fixed number of cycles.
+
 Timing of a transfer on any of the three buses (s_smp shown; ``x`` marks the
 cycles with a transfer)::
 
@@ -238,8 +242,8 @@ process); the interleaving and the stalls do not change any result.
 -----------------------------
 
 A two-entry skid buffer takes s_smp; s_smp_ready is registered and high whenever
-an entry is free after the clock edge, except through reset and in the first
-cycle after it (section 8). At the input, a sample with channel >=
+an entry is free after the clock edge, except after a clock edge with rst high
+(Errors and reset). At the input, a sample with channel >=
 CHANNELS is dropped and sets err_input, and a sample of a disabled channel is
 dropped silently unless a cfg write is held or being taken in that cycle; a
 dropped sample loads no skid entry. (This equals dropping them at the head: a cfg
@@ -269,8 +273,8 @@ These are the only reasons s_smp_ready drops: a full skid behind a waiting head.
 -----------------------------------
 
 s_cfg enters a one-entry holding register; s_cfg_ready is registered and high
-while the register is empty, except through reset and in the first cycle after
-it (section 8). At the handshake the write is checked:
+while the register is empty, except after a clock edge with rst high (Errors and
+reset). At the handshake the write is checked:
 
 ===================================================  ======================================
 write                                                result
@@ -874,8 +878,8 @@ data word k = 0          take the lowest FREE page: FILL, queue the word. No FRE
 data word 0 < k < N      not dropped: queue the word for the FILL page. Write queue full
                          (7.2): the FILL page becomes FREE and the whole frame is dropped
                          (drop state set, err_overrun set)
-frame close (section 6)  not dropped: page becomes FULL; push descriptor
-                         {channel, page, N, sum_ok}; drop state cleared
+frame close (section 6)  drop state cleared, dropped or not; not dropped: page
+                         becomes FULL; push descriptor {channel, page, N, sum_ok}
 cfg applied              the FILL page (if any) becomes FREE; drop state cleared
 last word accepted       frame out frees the page (FULL -> FREE)
 =======================  ===============================================================
@@ -973,12 +977,18 @@ A sample of a disabled channel is dropped silently. rst (synchronous) resets
 all control state: skid and holding register empty, pipeline valid bits
 clear, all channels disabled, restart flags clear, page states FREE, descriptor,
 prefetch and status FIFOs and the write queue empty, status drop counter zero,
-m_frm_valid and m_sts_valid low, flags and lock low. s_smp_ready and s_cfg_ready are low while rst is high and in the
-first cycle after it (the registers load 1 at the first clock edge without rst),
-so no transfer is taken and then lost by a reset; a ready that rose in the first
-cycle would need a combinational path from rst to an output. Datapath and
-context registers are not reset, and nothing relies on an initial value: a
-context entry is read only after its channel's restart sample has replaced it.
+m_frm_valid and m_sts_valid low, flags and lock low.
+
+s_smp_ready and s_cfg_ready are low in every cycle that follows a clock edge with
+rst high, and so also in the first cycle after rst falls. In the cycle in which rst
+rises they still show their earlier value, and a transfer taken there is lost with
+the reset. The ready registers load 1 at the first clock edge without rst; a ready
+high in the first cycle after rst falls would need a combinational path from rst to
+an output.
+
+Datapath and context registers are not reset, and nothing relies on an initial
+value: a context entry is read only after its channel's restart sample has
+replaced it.
 
 9. Clocking and power
 =====================

@@ -368,8 +368,8 @@ before a start (the preload in section 7). In PRBS mode the buffer is not read.
 7. Configuration
 ================
 
-s_cfg_ready is registered and high except through reset and in the first cycle
-after it. A write applies at its handshake edge; there is no holding register.
+s_cfg_ready is registered and high except after a clock edge with rst high (Errors
+and reset). A write applies at its handshake edge; there is no holding register.
 
 ===================================================  ====================================
 write                                                result
@@ -412,10 +412,12 @@ err_late           ``late`` (section 4.1)                                  rst, 
 
 rst (synchronous) resets all control state: disabled (``active`` low), formatter
 OFF, pending clear, buffer empty, m_smp_valid low, flags low. s_cfg_ready and
-s_dat_ready are low while rst is high and in the first cycle after it, so no
-transfer is taken and then lost by a reset. Datapath registers (settings, NCO
-phases, sample, tx_word, sums, PRBS register, buffer RAM) are not reset and nothing
-relies on an initial value: each is loaded by a start or a step before it is read.
+s_dat_ready are low in every cycle that follows a clock edge with rst high, and so
+also in the first cycle after rst falls. In the cycle in which rst rises they still
+show their earlier value, and a transfer taken there is lost with the reset.
+Datapath registers (settings, NCO phases, sample, tx_word, sums, PRBS register,
+buffer RAM) are not reset and nothing relies on an initial value: each is loaded by
+a start or a step before it is read.
 
 9. Clocking and power
 =====================

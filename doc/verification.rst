@@ -127,8 +127,8 @@ Protocol monitor (``tb_protocol_monitor``)
    most MAXLEN words; sum_ok only on the last word; channel below CHANNELS; payload known
    while valid. After reset: every control output known. After every clock edge with rst
    high (specification, Errors and reset): s_smp_ready, s_cfg_ready, m_frm_valid,
-   m_sts_valid, both error flags and lock are low, so no transfer is taken and then lost by
-   a reset. A frame still open at the end of the run is an error.
+   m_sts_valid, both error flags and lock are low (in the cycle in which rst rises they
+   still show their earlier value). A frame still open at the end of the run is an error.
 
    Gapless output (specification, Frame output): inside a frame (after its first word was
    taken and before its last), a cycle with m_frm_valid low after a cycle with m_frm_ready

@@ -205,10 +205,10 @@ Known issues
   ``tests/known_failures.txt``): ``usher_issue`` and ``usher_cfg_store`` reset their ready
   registers to 0, so s_smp_ready and s_cfg_ready are low in the first cycle after every
   reset edge although the skid and the holding register are empty. The specification
-  says so (Errors and reset; Issue stage; Configuration: no transfer is taken and then
-  lost by a reset, and a ready high in that cycle would need a combinational path from
-  rst to an output); the two tests expect ready high in that cycle. The other tests do
-  not compare that one cycle.
+  says so (Errors and reset; Issue stage; Configuration: both readies are low in every
+  cycle that follows a clock edge with rst high, and a ready high in the first cycle
+  after reset would need a combinational path from rst to an output); the two tests
+  expect ready high in that cycle. The other tests do not compare that one cycle.
 
 Not covered here
 ================

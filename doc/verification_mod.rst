@@ -47,8 +47,8 @@ tests check them):
 
 * Every output is a register, so in the first cycle of a reset the outputs still show the
   state before it; ``s_cfg_ready`` and ``s_dat_ready`` are compared from the second reset
-  cycle on (the specification's "low while rst is high" can hold only from there without a
-  combinational path from rst). The sources of the benches drop valid while rst is high.
+  cycle on (the specification, Errors and reset, has them low in every cycle that follows a
+  clock edge with rst high). The sources of the benches drop valid while rst is high.
 * ``read_request``, ``underrun`` and ``frame_start`` of the formatter are pulses in the cycle
   of the start or the bit step that makes them (the edge "at which" they are made);
   ``line_bit`` and ``running`` are registers.

@@ -72,9 +72,10 @@ usher_issue         iss_order_and_content                every issued sample (ch
                                                          equals the in-order reference: order kept per
                                                          channel and across channels, no sample lost or
                                                          duplicated, disabled channels removed
-usher_issue         iss_ready_as_specified,              s_smp_ready equals the reference (low through        a_iss_ready_as_specified, a_iss_ready_low_only_full
-                    iss_ready_low_only_full              reset, in the cycle after it and while the skid
-                                                         is full behind a waiting head, nowhere else)
+usher_issue         iss_ready_as_specified,              s_smp_ready equals the reference (checked while      a_iss_ready_as_specified, a_iss_ready_low_only_full
+                    iss_ready_low_only_full              rst is low: low in the first cycle after reset and
+                                                         while the skid is full behind a waiting head,
+                                                         nowhere else)
 usher_issue         iss_skid_no_overflow                 no handshake while the skid is full                  a_iss_skid_no_overflow
 usher_issue         iss_bad_channel_flag                 err_input cause exactly for a sample of a channel    a_iss_bad_channel_flag
                                                          at or above CHANNELS

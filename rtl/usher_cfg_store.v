@@ -154,7 +154,7 @@ module usher_cfg_store #(
 
   always @(posedge clk) begin
     if (rst) begin
-      // Low through reset, so that no write is taken and then lost by the reset
+      // Low after each edge with rst high; a write taken as rst rises is lost with the reset
       s_cfg_ready_reg  <= 1'b0;
       hold_valid_reg   <= 1'b0;
       hold_channel_reg <= {CHANNEL_W{1'b0}};

@@ -221,7 +221,7 @@ module usher_issue #(
       skid_read_ptr_reg  <= 1'b0;
       skid_count_reg     <= SKID_EMPTY;
       before_count_reg   <= BEFORE_NONE;
-      // Low through reset, so that no sample is taken and then lost by the reset
+      // Low after each edge with rst high; a sample taken as rst rises is lost with the reset
       s_smp_ready_reg    <= 1'b0;
       stage_valid_reg    <= {PIPE_STAGES{1'b0}};
       stage_channel_reg  <= {PIPE_STAGES * CHANNEL_W{1'b0}};

@@ -123,7 +123,7 @@ module usher_mod #(
 
   always @(posedge clk) begin
     if (rst) begin
-      // Low through reset and the first cycle after it, so no write is taken and lost
+      // Low after each edge with rst high; a write taken as rst rises is lost with the reset
       s_cfg_ready_reg <= 1'b0;
       active_reg <= 1'b0;
     end else begin

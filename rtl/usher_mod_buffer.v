@@ -73,7 +73,7 @@ module usher_mod_buffer #(
 
   always @(posedge control_clk) begin
     if (rst) begin
-      // Low through reset and the first cycle after it, so no word is taken and lost
+      // Low after each edge with rst high; a word taken as rst rises is lost with the reset
       s_dat_ready_reg   <= 1'b0;
       read_pending_reg  <= 1'b0;
       write_pointer_reg <= {WORD_IDX_W{1'b0}};

@@ -1,7 +1,7 @@
 // Bound checker of usher_issue against the issue-stage reference model (Verilator only):
 // the concurrent twins of the formal properties of the control path (tests/formal): samples
-// leave in acceptance order, none lost or duplicated, s_smp_ready low only through reset and
-// for a full skid, no push into a full skid, err_input cause and the cfg apply condition.
+// leave in acceptance order, none lost or duplicated, s_smp_ready low only after an edge with rst
+// high and for a full skid, no push into a full skid, err_input cause and the cfg apply condition.
 module usher_issue_order_checker #(
     parameter integer CHANNELS = 8,
     parameter integer SMP_W = 12

@@ -350,7 +350,7 @@ module tb_issue_cfg_rate;
       smp_fired = 1'b0;
       cfg_fired = 1'b0;
     end else if (seen_reset) begin
-      // s_smp_ready: low only through reset and in the first cycle after it
+      // s_smp_ready: low only after an edge with rst high, so in the first cycle after reset
       if (!first_after_reset && s_smp_ready !== 1'b1) begin
         ready_low_cycles = ready_low_cycles + 1;
         report_error("s_smp_ready low outside reset under a steady multiplexer");

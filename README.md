@@ -200,10 +200,12 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
   (about 7e-5 of the frames at 6 dB Eb/N0); a frame whose slot has not closed when a cfg
   write to its channel applies is not delivered (specification, Frame close).
 - **unit_issue_reset_ready, unit_cfg_store_reset_ready fail** (listed): both ready
-  outputs stay low in the first cycle after reset, so that no transfer is taken and
-  then lost by the reset; a ready high in that cycle would need a combinational path
-  from `rst` to an output. The specification (Errors and reset) says so; the tests
-  expect ready high in that cycle.
+  outputs are low in every cycle that follows a clock edge with `rst` high, and so
+  also in the first cycle after reset; a ready high in that cycle would need a
+  combinational path from `rst` to an output. The specification (Errors and reset)
+  says so; the tests expect ready high in that cycle. In the cycle in which `rst`
+  rises the readies still show their earlier value, and a transfer taken there is
+  lost with the reset.
 - **Rate and length change at 1 kbit/s uses N = 1, not 256 words**: usecase_rate_change
   goes 8 kbit/s with 64 words, 64 kbit/s with 32 words, then 1 kbit/s with a new sync
   word and N = 1, because a 256-word frame at 1 kbit/s lasts 4.16 s of line time and LOCK
