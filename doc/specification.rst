@@ -775,19 +775,28 @@ A frame is *suspect* when its checksum failed and the sync word also appeared,
 with at most E errors in either polarity, at some bit of its slot other than the
 boundary. FALSE_LOCK_FRAMES = 4 consecutive suspect frames end the LOCK: the
 channel returns to SCAN at that boundary, with miss_count = 0, before the rows that
-judge the sync word there; the frame of that slot closes with sum_ok low, like
-every frame of a false alignment. SCAN resumes with the next bit, and from a false
+judge the sync word there; the frame of that slot closes with sum_ok low (its
+checksum failed). SCAN resumes with the next bit, and from a false
 boundary the next match on the line is the true sync word.
 
 The rule needs both signs because each alone also marks a true alignment. A
-checksum failure alone is noise: at 6 dB Eb/N0 about three in four 32-word frames fail,
+checksum failure alone is noise: at 6 dB Eb/N0 about 87 % of 32-word frames fail
+(receiver model, ``model_loop_false_lock``),
 and at 256 words nearly all do, so a count of failed frames alone would drop a true
 LOCK at the BER points, and frames that a later decoder can still correct (the
 requirements' Reed-Solomon companion) would be lost. An off-boundary match alone
 is a copy in the payload of a true alignment, which passes its checksum. On a
 random payload an off-boundary match has a probability of about 1.2e-7 per bit
 (529 of 2^32 words per polarity), 1.4e-4 for a 32-word slot: four suspect frames in
-a row on a true alignment do not occur. The count starts over at every frame
+a row on a true alignment do not occur. (The figure is that of random data; the windows
+9 to 31 bits after a boundary also hold part of the word just judged, and the
+sync-word check at cfg covers its self-matches at 1 to 8 bits only, so a word that
+matches itself further off is seen there more often. The standard words 0x1ACFFC1D
+and 0xFE6B2840 match themselves within E = 2 only where ten or fewer bits overlap, so
+such windows are mostly new data.) The margin belongs to small SYNC_ERRS: at
+SYNC_ERRS = 7 a random window matches with about 2.1e-3 per bit, so about 70 % of the
+failed 32-word frames are suspect, and four failed checksums in a row, which only a
+poor line gives, end a true LOCK there too. The count starts over at every frame
 that is not suspect, so one good frame ends the case. MISS_LIMIT, three frames by
 default, stays the faster way out after a timing slip (the word then lies one bit
 off the boundary, a miss and a suspect frame at once).

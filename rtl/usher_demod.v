@@ -85,8 +85,10 @@ module usher_demod #(
   // C: agc_code, agc_average, prev_abs_i, prev_norm_i, prev_norm_q, lock_average,
   // carrier_lock
   localparam C_W = AGC_CODE_W + AGC_AVG_W + ABS_W + NORM_W + NORM_W + CL_AVG_W + 1;
-  // D: fs_state, shift_reg, polarity, bit_count, miss_count, sum1, sum2, check_match
-  localparam D_W = FS_STATE_W + SYNC_W + 1 + FRAME_CNT_W + MISS_W + WORD_W + WORD_W + 1;
+  // D: fs_state, shift_reg, polarity, bit_count, miss_count, sum1, sum2, check_match,
+  // sync_seen, suspect_count
+  localparam D_W = FS_STATE_W + SYNC_W + 1 + FRAME_CNT_W + MISS_W + WORD_W + WORD_W + 1 + 1 +
+      SUSPECT_W;
 
   localparam [A_W-1:0] A_INITIAL = {A_W{1'b0}};
   localparam [B_W-1:0] B_INITIAL = {B_W{1'b0}};
@@ -103,7 +105,9 @@ module usher_demod #(
     {MISS_W{1'b0}},
     {WORD_W{1'b0}},
     {WORD_W{1'b0}},
-    1'b0
+    1'b0,
+    1'b0,
+    {SUSPECT_W{1'b0}}
   };
 
   input clk;
@@ -1026,6 +1030,8 @@ module usher_demod #(
   wire [WORD_W-1:0] p8_sum1;
   wire [WORD_W-1:0] p8_sum2;
   wire p8_check_match;
+  wire p8_sync_seen;
+  wire [SUSPECT_W-1:0] p8_suspect_count;
 
   assign {
     p8_fs_state,
@@ -1035,7 +1041,9 @@ module usher_demod #(
     p8_miss_count,
     p8_sum1,
     p8_sum2,
-    p8_check_match
+    p8_check_match,
+    p8_sync_seen,
+    p8_suspect_count
   } = p8_restart_reg ? D_INITIAL : d_read_data;
 
   wire [SYNC_W-1:0] p8_sync_word = p8_sync_word_reg;
@@ -1046,6 +1054,8 @@ module usher_demod #(
   wire p8_polarity_next;
   wire [FRAME_CNT_W-1:0] p8_bit_count_next;
   wire [MISS_W-1:0] p8_miss_count_next;
+  wire p8_sync_seen_next;
+  wire [SUSPECT_W-1:0] p8_suspect_count_next;
   wire p8_word_valid;
   wire [LEN_W-1:0] p8_word_index;
   wire [WORD_W-1:0] p8_word_data;
@@ -1064,32 +1074,37 @@ module usher_demod #(
       .SYNC_ERRS (SYNC_ERRS),
       .MISS_LIMIT(MISS_LIMIT)
   ) u_frame_sync (
-      .bit_valid      (p8_bit_valid),
-      .bit_decision   (p8_bit_decision_reg),
-      .sync_word      (p8_sync_word),
-      .frame_len      (p8_frame_len),
-      .fs_state       (p8_fs_state),
-      .shift_reg      (p8_shift_reg),
-      .polarity       (p8_polarity),
-      .bit_count      (p8_bit_count),
-      .miss_count     (p8_miss_count),
-      .fs_state_next  (p8_fs_state_next),
-      .shift_reg_next (p8_shift_reg_next),
-      .polarity_next  (p8_polarity_next),
-      .bit_count_next (p8_bit_count_next),
-      .miss_count_next(p8_miss_count_next),
-      .word_valid     (p8_word_valid),
-      .word_index     (p8_word_index),
-      .word_data      (p8_word_data),
-      .word_first     (p8_word_first),
-      .word_is_data   (p8_word_is_data),
-      .word_is_sum2   (p8_word_is_sum2),
-      .word_is_sum1   (p8_word_is_sum1),
-      .lock_next      (p8_lock_next),
-      .frame_boundary (p8_frame_boundary),
-      .sync_errors    (p8_sync_errors),
-      .frame_close    (p8_frame_close),
-      .frame_confirmed(p8_frame_confirmed)
+      .bit_valid         (p8_bit_valid),
+      .bit_decision      (p8_bit_decision_reg),
+      .sync_word         (p8_sync_word),
+      .frame_len         (p8_frame_len),
+      .fs_state          (p8_fs_state),
+      .shift_reg         (p8_shift_reg),
+      .polarity          (p8_polarity),
+      .bit_count         (p8_bit_count),
+      .miss_count        (p8_miss_count),
+      .sync_seen         (p8_sync_seen),
+      .suspect_count     (p8_suspect_count),
+      .check_match       (p8_check_match),
+      .fs_state_next     (p8_fs_state_next),
+      .shift_reg_next    (p8_shift_reg_next),
+      .polarity_next     (p8_polarity_next),
+      .bit_count_next    (p8_bit_count_next),
+      .miss_count_next   (p8_miss_count_next),
+      .sync_seen_next    (p8_sync_seen_next),
+      .suspect_count_next(p8_suspect_count_next),
+      .word_valid        (p8_word_valid),
+      .word_index        (p8_word_index),
+      .word_data         (p8_word_data),
+      .word_first        (p8_word_first),
+      .word_is_data      (p8_word_is_data),
+      .word_is_sum2      (p8_word_is_sum2),
+      .word_is_sum1      (p8_word_is_sum1),
+      .lock_next         (p8_lock_next),
+      .frame_boundary    (p8_frame_boundary),
+      .sync_errors       (p8_sync_errors),
+      .frame_close       (p8_frame_close),
+      .frame_confirmed   (p8_frame_confirmed)
   );
 
   wire [WORD_W-1:0] p8_sum1_next;
@@ -1123,7 +1138,9 @@ module usher_demod #(
     p8_miss_count_next,
     p8_sum1_next,
     p8_sum2_next,
-    p8_check_match_next
+    p8_check_match_next,
+    p8_sync_seen_next,
+    p8_suspect_count_next
   };
 
   // lock[c] follows the frame state written with partition D; a cfg apply clears it.

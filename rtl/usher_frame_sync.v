@@ -1,6 +1,7 @@
 // Frame synchronizer for one channel and one decided bit: sync-word search in both
-// polarities, frame boundary tracking (SCAN, CHECK, VERIFY, LOCK), 16-bit word assembly
-// and frame close. Combinational; the frame context is stored by the context pipeline.
+// polarities, frame boundary tracking (SCAN, CHECK, VERIFY, LOCK), the false-alignment
+// exit from LOCK, 16-bit word assembly and frame close. Combinational; the frame context
+// is stored by the context pipeline.
 module usher_frame_sync #(
     parameter MAXLEN = 256,
     parameter SYNC_ERRS = 2,
@@ -15,11 +16,16 @@ module usher_frame_sync #(
     polarity,
     bit_count,
     miss_count,
+    sync_seen,
+    suspect_count,
+    check_match,
     fs_state_next,
     shift_reg_next,
     polarity_next,
     bit_count_next,
     miss_count_next,
+    sync_seen_next,
+    suspect_count_next,
     word_valid,
     word_index,
     word_data,
@@ -54,6 +60,10 @@ module usher_frame_sync #(
   localparam [SYNC_ERR_W-1:0] ERRS_MATCH_MAX = SYNC_ERRS[SYNC_ERR_W-1:0];
   localparam [SYNC_ERR_W-1:0] ERRS_INVERTED_MIN = ERRS_FULL - ERRS_MATCH_MAX;
   localparam [MISS_W-1:0] MISS_END = MISS_LIMIT[MISS_W-1:0];
+  // The suspect count is incremented one bit wider, so that FALSE_LOCK_FRAMES = 2^SUSPECT_W
+  // is reached without a wrap.
+  localparam [SUSPECT_W:0] ONE_SUSPECT = 1;
+  localparam [SUSPECT_W:0] SUSPECT_END = FALSE_LOCK_FRAMES[SUSPECT_W:0];
 
   input bit_valid;
   input bit_decision;
@@ -64,11 +74,16 @@ module usher_frame_sync #(
   input polarity;
   input [FRAME_CNT_W-1:0] bit_count;
   input [MISS_W-1:0] miss_count;
+  input sync_seen;
+  input [SUSPECT_W-1:0] suspect_count;
+  input check_match;
   output reg [FS_STATE_W-1:0] fs_state_next;
   output reg [SYNC_W-1:0] shift_reg_next;
   output reg polarity_next;
   output reg [FRAME_CNT_W-1:0] bit_count_next;
   output reg [MISS_W-1:0] miss_count_next;
+  output reg sync_seen_next;
+  output reg [SUSPECT_W-1:0] suspect_count_next;
   output word_valid;
   output [LEN_W-1:0] word_index;
   output [WORD_W-1:0] word_data;
@@ -124,6 +139,22 @@ module usher_frame_sync #(
   wire [FRAME_CNT_W-1:0] bit_count_inc = frame_pos[FRAME_CNT_W-1:0];
   wire [MISS_W-1:0] miss_count_inc = miss_count + ONE_MISS;
 
+  // False alignment: a LOCK on a copy of the sync word in the payload keeps matching at its
+  // boundary, so only two signs together tell it from a true alignment. A checksum failure
+  // alone is noise at low Eb/N0, and a copy seen off the boundary alone is a payload field
+  // of a true alignment; a slot with both is suspect, and FALSE_LOCK_FRAMES suspect slots
+  // in a row mark a false alignment. The exit uses only the context before the bit and the
+  // frame position, none of the correlator, so it stays off the popcount path.
+  wire seen_here = sync_match || sync_inverted;
+  wire suspect = !check_match && sync_seen;
+  wire [SUSPECT_W:0] suspect_count_inc = {1'b0, suspect_count} + ONE_SUSPECT;
+  wire false_lock_exit = (fs_state == FS_LOCK) && frame_end && suspect &&
+      (suspect_count_inc >= SUSPECT_END);
+  wire [SUSPECT_W-1:0] suspect_count_slot = suspect ? suspect_count_inc[SUSPECT_W-1:0] :
+      {SUSPECT_W{1'b0}};
+  // The MISS_LIMIT row, the only correlator-dependent way out of LOCK
+  wire lock_miss_end = !seen_here && (miss_count_inc >= MISS_END);
+
   // At a word event c is a multiple of 16, so k = c / 16 - 1 = bit_count / 16.
   generate
     if (FRAME_CNT_W - WORD_BITS_LOG2 >= LEN_W) begin : g_index_narrow
@@ -171,8 +202,13 @@ module usher_frame_sync #(
         end
         FS_LOCK: begin
           // LOCK: the frame slot keeps its timing through missed sync words
-          // (flywheel) until MISS_LIMIT consecutive misses.
-          if (frame_end) begin
+          // (flywheel) until MISS_LIMIT consecutive misses. A false alignment ends first:
+          // its boundary keeps matching, so the miss rows would never end it.
+          if (false_lock_exit) begin
+            fs_state_next   = FS_SCAN;
+            bit_count_next  = {FRAME_CNT_W{1'b0}};
+            miss_count_next = {MISS_W{1'b0}};
+          end else if (frame_end) begin
             bit_count_next = {FRAME_CNT_W{1'b0}};
             if (sync_match) begin
               miss_count_next = {MISS_W{1'b0}};
@@ -191,6 +227,25 @@ module usher_frame_sync #(
           end
         end
       endcase
+    end
+  end
+
+  // The false-alignment fields are 0 outside LOCK and start over at every boundary, so a
+  // LOCK that is left, by either row, leaves both 0. The off-boundary match adds one OR
+  // after the two compares; the count at a boundary takes from the correlator only the
+  // MISS_LIMIT row, not the decoded next state.
+  always @* begin
+    sync_seen_next = sync_seen;
+    suspect_count_next = suspect_count;
+    if (bit_valid) begin
+      sync_seen_next = 1'b0;
+      suspect_count_next = {SUSPECT_W{1'b0}};
+      if ((fs_state == FS_LOCK) && !frame_end) begin
+        sync_seen_next = sync_seen || seen_here;
+        suspect_count_next = suspect_count;
+      end else if ((fs_state == FS_LOCK) && !false_lock_exit && !lock_miss_end) begin
+        suspect_count_next = suspect_count_slot;
+      end
     end
   end
 
@@ -218,5 +273,13 @@ module usher_frame_sync #(
   // inverted hit or a miss does not.
   assign frame_close = bit_valid && (fs_state == FS_LOCK) && frame_end;
   assign frame_confirmed = sync_match;
+
+  // The suspect count holds 0 .. FALSE_LOCK_FRAMES - 1 in SUSPECT_W bits; other constants
+  // stop elaboration.
+  generate
+    if (FALSE_LOCK_FRAMES < 1 || FALSE_LOCK_FRAMES > (1 << SUSPECT_W)) begin : g_illegal_false_lock
+      usher_illegal_FALSE_LOCK_FRAMES u_illegal ();
+    end
+  endgenerate
 
 endmodule
