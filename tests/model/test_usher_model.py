@@ -309,16 +309,24 @@ def _():
 
 
 def run_frame_sync(bits, frame_len, sync_errs=2, miss_limit=3):
-    state = dict(fs_state=model.FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0)
+    """Frame sync and Fletcher-32 on decided bits, the whole partition D carried from bit to bit."""
+    state = dict(fs_state=model.FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0, sync_seen=0,
+                 suspect_count=0)
+    sums = dict(sum1=0, sum2=0, check_match=0)
     states, words = [], []
     for bit in bits:
         out = model.frame_sync(1, bit, SYNC_WORD, frame_len, state["fs_state"], state["shift_reg"],
                                state["polarity"], state["bit_count"], state["miss_count"],
-                               sync_errs=sync_errs, miss_limit=miss_limit)
+                               sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=state["sync_seen"],
+                               suspect_count=state["suspect_count"], check_match=sums["check_match"])
+        check = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
+                               out["word_is_sum1"], out["word_data"], sums["sum1"], sums["sum2"],
+                               sums["check_match"])
         if out["word_valid"]:
             words.append((out["word_index"], out["word_data"], out["word_first"], out["word_is_data"],
                           out["word_is_sum2"], out["word_is_sum1"]))
         state = {name: out[name + "_next"] for name in state}
+        sums = {name: check[name + "_next"] for name in sums}
         assert out["lock_next"] == int(state["fs_state"] == model.FS_LOCK)
         states.append(state["fs_state"])
     return states, words, state
@@ -543,6 +551,435 @@ def _():
     fall_back = [r for r in channel.status if r["index"] == close_index(6)]
     assert len(fall_back) == 1 and fall_back[0]["state"] == model.FS_SCAN
     assert channel.frames[4]["index"] == close_index(6)
+
+
+# ---------------------------------------------------------------- false alignment (section 6)
+# Frames of FA_LEN data words, L = FA_BITS bits, after a FA_LEAD-bit lead. Data words 1 and 2
+# carry a copy of the sync word (or of its complement), so the copy ends at bit 79 of every
+# frame and the true sync word at bit 31. Every expected bit index below follows from the
+# specification's state table with these two positions.
+FA_LEN = 4
+FA_BITS = 16 * (FA_LEN + 4)
+FA_LEAD = 3
+FA_SETTINGS = (2, 3), (0, 1), (7, 15), (7, 3), (2, 1), (0, 5)  # (SYNC_ERRS, MISS_LIMIT)
+
+
+def true_end(frame):
+    """Bit position of the last bit of frame's true sync word."""
+    return FA_LEAD + FA_BITS * frame + 31
+
+
+def copy_end(frame):
+    """Bit position of the last bit of the copy in frame's payload."""
+    return FA_LEAD + FA_BITS * frame + 79
+
+
+def fa_payloads(count, copy_word=SYNC_WORD, copy_masks=None, seed=0):
+    """Payloads [w0, copy high, copy low, w3], w0 and w3 drawn from seed; copy_masks[k] flips
+    bits of frame k's copy."""
+    free = np.random.default_rng(seed).integers(0, 65535, (count, 2))
+    payloads = []
+    for k in range(count):
+        copy = copy_word ^ (copy_masks or {}).get(k, 0)
+        payloads.append([int(free[k, 0]), copy >> 16, copy & 0xFFFF, int(free[k, 1])])
+    return payloads
+
+
+def fa_stimulus(make, designed, sync_errs):
+    """The line of the first seed whose sync word (either polarity, at most sync_errs errors)
+    appears only at the designed positions: at SYNC_ERRS = 7 about one random window in 480
+    matches, so the free words are drawn until none does. make(seed) -> (payloads, bits)."""
+    for seed in range(1000):
+        payloads, bits = make(seed)
+        if sync_windows(bits, sync_errs) == sorted(designed):
+            return payloads, bits
+    raise AssertionError("no line without stray sync words at SYNC_ERRS %d" % sync_errs)
+
+
+def fa_line(payloads, sync_masks=None):
+    """Decided bits: the lead, then the frames; sync_masks[k] flips bits of frame k's true sync word."""
+    bits = [1, 0, 1]
+    for k, payload in enumerate(payloads):
+        bits += frame_line_bits(payload, sync_word=SYNC_WORD ^ (sync_masks or {}).get(k, 0))
+    return bits
+
+
+def error_mask(errors):
+    """errors bit errors spread over a sync word."""
+    return sum(1 << (31 - (3 * k) % 32) for k in range(errors))
+
+
+def sync_windows(bits, sync_errs):
+    """Independent of the model: every bit position whose 32-bit window (zeros before the
+    line, the initial shift_reg) holds the sync word with at most sync_errs errors in either
+    polarity."""
+    found, window = [], 0
+    for position, bit in enumerate(bits):
+        window = ((window << 1) | bit) & 0xFFFFFFFF
+        errs = bin(window ^ SYNC_WORD).count("1")
+        if errs <= sync_errs or errs >= 32 - sync_errs:
+            found.append(position)
+    return found
+
+
+def slot_checksum_ok(bits, boundary, inverted=False):
+    """Independent of the model: whether the frame read in the slot that ends at boundary
+    (its N data words, then the received sum2 and sum1 words) passes Fletcher-32."""
+    start = boundary - FA_BITS + 1
+    words = []
+    for k in range(FA_LEN + 2):
+        word = int("".join(str(b) for b in bits[start + 16 * k:start + 16 * (k + 1)]), 2)
+        words.append(word ^ 0xFFFF if inverted else word)
+    return fletcher_reference(words[:FA_LEN]) == (words[FA_LEN] % 65535, words[FA_LEN + 1] % 65535)
+
+
+def fa_run(bits, sync_errs, miss_limit):
+    """Frame sync and Fletcher-32 with the whole partition D carried from bit to bit, and the
+    channel model's frame side on the same bits, which must agree. Returns one record per
+    bit (the frame-sync outputs, the context after the bit, sum_ok) and the channel model."""
+    context = dict(model.initial_context(settings_for(78.125)["bit_rate"]))
+    records = []
+    for bit in bits:
+        out = model.frame_sync(1, bit, SYNC_WORD, FA_LEN, context["fs_state"], context["shift_reg"],
+                               context["polarity"], context["bit_count"], context["miss_count"],
+                               sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=context["sync_seen"],
+                               suspect_count=context["suspect_count"], check_match=context["check_match"])
+        check = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
+                               out["word_is_sum1"], out["word_data"], context["sum1"], context["sum2"],
+                               context["check_match"], out["frame_close"], out["frame_confirmed"])
+        context.update({name: out[name + "_next"] for name in (
+            "fs_state", "shift_reg", "polarity", "bit_count", "miss_count", "sync_seen", "suspect_count")})
+        context.update({name: check[name + "_next"] for name in ("sum1", "sum2", "check_match")})
+        records.append(dict(out, sum_ok=check["sum_ok"], after=dict(context)))
+    channel = model.ChannelModel(settings_for(78.125, frame_len=FA_LEN), sync_errs=sync_errs, miss_limit=miss_limit)
+    for index, bit in enumerate(bits):
+        channel._bit_and_frame(int(bit), index)
+    closes = [(k, r["sum_ok"]) for k, r in enumerate(records) if r["frame_close"]]
+    assert [(f["index"], f["sum_ok"]) for f in channel.frames] == closes
+    changes = [(k, r["lock_next"]) for k, r in enumerate(records)
+               if r["lock_next"] != (records[k - 1]["lock_next"] if k else 0)]
+    assert channel.lock_events == changes
+    assert channel.context["sync_seen"] == context["sync_seen"]
+    assert channel.context["suspect_count"] == context["suspect_count"]
+    check_outside_lock(records)
+    return records, channel
+
+
+def check_outside_lock(records):
+    """sync_seen and suspect_count are 0 in every next value outside LOCK, and sync_seen after
+    every frame boundary."""
+    for position, record in enumerate(records):
+        if record["fs_state_next"] != model.FS_LOCK:
+            assert record["sync_seen_next"] == 0 and record["suspect_count_next"] == 0, position
+        if record["frame_boundary"]:
+            assert record["sync_seen_next"] == 0, position
+
+
+def state_changes(records):
+    """(bit position, state after) for every bit that changes fs_state, starting from SCAN."""
+    changes, state = [], model.FS_SCAN
+    for position, record in enumerate(records):
+        if record["fs_state_next"] != state:
+            state = record["fs_state_next"]
+            changes.append((position, state))
+    return changes
+
+
+def polarity_changes(records):
+    changes, polarity = [], 0
+    for position, record in enumerate(records):
+        if record["polarity_next"] != polarity:
+            polarity = record["polarity_next"]
+            changes.append((position, polarity))
+    return changes
+
+
+SCAN, CHECK, VERIFY, LOCK = model.FS_SCAN, model.FS_CHECK, model.FS_VERIFY, model.FS_LOCK
+
+
+def acquisition(first):
+    """The three boundaries of an acquisition: SCAN meets the word at position first, then
+    one frame each for CHECK and VERIFY."""
+    return [(first, CHECK), (first + FA_BITS, VERIFY), (first + 2 * FA_BITS, LOCK)]
+
+
+def after_boundaries(records, positions):
+    """suspect_count after each of the given LOCK boundaries."""
+    return [records[p]["suspect_count_next"] for p in positions]
+
+
+@check("false alignment: a LOCK on a payload copy ends at the close of the 4th suspect slot, then the true word locks")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        # The true sync words of frames 0 .. 3 have SYNC_ERRS + 1 errors, so SCAN meets the copy
+        # of frame 0 first; CHECK and VERIFY find it again at the copies of frames 1 and 2.
+        bad = error_mask(sync_errs + 1)
+
+        def make(seed):
+            payloads = fa_payloads(13, seed=seed)
+            return payloads, fa_line(payloads, {k: bad for k in range(4)})
+        payloads, bits = fa_stimulus(make, [copy_end(k) for k in range(13)] + [true_end(k) for k in range(4, 13)],
+                                     sync_errs)
+        # Every frame read on the false boundary fails its checksum.
+        assert not any(slot_checksum_ok(bits, copy_end(k)) for k in range(1, 13))
+        records, _ = fa_run(bits, sync_errs, miss_limit)
+        # LOCK slots end at the copies of frames 3 .. 7; the slot ending at copy_end(3) holds the
+        # damaged true word of frame 3 (not suspect), the next four hold clean ones (suspect).
+        # The fourth suspect boundary, copy_end(7), returns to SCAN; SCAN meets the true word of
+        # frame 8 and locks two boundaries later.
+        expected = acquisition(copy_end(0)) + [(copy_end(7), SCAN)] + acquisition(true_end(8))
+        assert expected == [(82, CHECK), (210, VERIFY), (338, LOCK), (978, SCAN), (1058, CHECK), (1186, VERIFY),
+                            (1314, LOCK)]
+        assert state_changes(records) == expected, (sync_errs, miss_limit, state_changes(records))
+        assert after_boundaries(records, [copy_end(k) for k in range(3, 8)]) == [0, 1, 2, 3, 0]
+        assert [records[copy_end(k)]["suspect"] for k in range(3, 8)] == [0, 1, 1, 1, 1]
+        exit_record = records[copy_end(7)]
+        assert exit_record["false_lock"] == 1 and exit_record["miss_count_next"] == 0
+        assert exit_record["frame_close"] == 1 and exit_record["sum_ok"] == 0
+        # No frame closed in the false LOCK is marked good; the true LOCK delivers frames 10, 11.
+        closes = [(p, r["sum_ok"]) for p, r in enumerate(records) if r["frame_close"]]
+        assert closes == [(copy_end(k), 0) for k in range(3, 8)] + [(true_end(11), 1), (true_end(12), 1)]
+        # sync_seen: set by the true word inside a suspect slot, held to the boundary, then 0.
+        for k in range(4, 8):
+            assert records[true_end(k) - 1]["sync_seen_next"] == 0
+            assert all(records[p]["sync_seen_next"] == 1 for p in range(true_end(k), copy_end(k)))
+        assert all(r["sync_seen_next"] == 0 for r in records[copy_end(2):true_end(4)])
+        # Recovery within 7 frames of the start of the first slot that saw the true word.
+        assert expected[-1][0] - (copy_end(3) + 1) < 7 * FA_BITS
+        assert polarity_changes(records) == []
+
+
+def good_false_frame(payloads, frame):
+    """Make the frame read on the false boundary across frames frame and frame + 1 pass
+    Fletcher-32: that frame is [w3, s2, s1, copy-free sync high] of frame, then the sync low
+    word and w0 of frame + 1 as received sum2 and sum1. With the sums of frame written out,
+    its sum2 is 9 w3 + 14 w0 + 12 S_hi + 8 S_lo (mod 65535), so w0 of frame is solved for
+    sum2 = S_lo, and w0 of frame + 1 is set to its sum1."""
+    sync_hi, sync_lo = SYNC_WORD >> 16, SYNC_WORD & 0xFFFF
+    w3 = payloads[frame][3]
+    inverse_14 = pow(14, -1, 65535)
+    payloads[frame][0] = ((-12 * sync_hi - 7 * sync_lo - 9 * w3) * inverse_14) % 65535
+    sum2, sum1 = fletcher_reference(payloads[frame])
+    payloads[frame + 1][0] = (w3 + sum2 + sum1 + sync_hi) % 65535
+    assert fletcher_reference([w3, sum2, sum1, sync_hi]) == (sync_lo, payloads[frame + 1][0])
+
+
+@check("false alignment: a frame that is not suspect starts the count over; four suspects apart do not end LOCK")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        for variant in ("good checksum", "true word damaged"):
+            bad = error_mask(sync_errs + 1)
+            # The slot ending at copy_end(6) reads frame 5's tail and frame 6's head: its checksum
+            # is made good, or frame 6's true sync word is damaged (no sync word off the boundary).
+            masks = {0: bad} if variant == "good checksum" else {0: bad, 6: bad}
+
+            def make(seed):
+                payloads = fa_payloads(15, seed=seed)
+                if variant == "good checksum":
+                    good_false_frame(payloads, 5)
+                return payloads, fa_line(payloads, masks)
+            payloads, bits = fa_stimulus(make, [copy_end(k) for k in range(15)] +
+                                         [true_end(k) for k in range(1, 15) if k not in masks], sync_errs)
+            assert [slot_checksum_ok(bits, copy_end(k)) for k in range(1, 15)] == [
+                variant == "good checksum" and k == 6 for k in range(1, 15)]
+            records, _ = fa_run(bits, sync_errs, miss_limit)
+            # Suspect at copy_end(3), (4), (5): counts 1, 2, 3; not suspect at copy_end(6): 0;
+            # suspect at (7), (8), (9): 1, 2, 3 (the fourth suspect overall is at (7), no exit);
+            # the fourth consecutive one at copy_end(10) returns to SCAN.
+            expected = acquisition(copy_end(0)) + [(copy_end(10), SCAN)] + acquisition(true_end(11))
+            assert state_changes(records) == expected, (variant, sync_errs, miss_limit, state_changes(records))
+            assert after_boundaries(records, [copy_end(k) for k in range(3, 11)]) == [1, 2, 3, 0, 1, 2, 3, 0]
+            closes = [(p, r["sum_ok"]) for p, r in enumerate(records) if r["frame_close"]]
+            # A false frame that passes its checksum and whose next "sync word" (the copy)
+            # matches closes good: the rule of the frame close.
+            good_6 = int(variant == "good checksum")
+            assert closes == [(copy_end(k), good_6 if k == 6 else 0) for k in range(3, 11)] + [
+                (true_end(14), 1)], closes
+
+
+@check("false alignment: checksum failures without an off-boundary match never leave LOCK")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        payloads = [[(0x1111 * (k + 1) + 0x0F0F * j) & 0xFFFF for j in range(FA_LEN)] for k in range(14)]
+        bits = fa_line(payloads)
+        # A data bit error in every frame from frame 2 on: every LOCK frame fails its checksum.
+        for k in range(2, 14):
+            bits[FA_LEAD + FA_BITS * k + 40 + k] ^= 1
+        assert sync_windows(bits, sync_errs) == [true_end(k) for k in range(14)], sync_errs
+        records, _ = fa_run(bits, sync_errs, miss_limit)
+        assert state_changes(records) == acquisition(true_end(0)), state_changes(records)
+        assert all(r["suspect_count_next"] == 0 and r["sync_seen_next"] == 0 for r in records)
+        closes = [(p, r["sum_ok"]) for p, r in enumerate(records) if r["frame_close"]]
+        assert closes == [(true_end(k), 0) for k in range(3, 14)], closes
+
+
+@check("false alignment: off-boundary sync words in frames with good checksums never leave LOCK")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        for copy_word in (SYNC_WORD, SYNC_WORD ^ 0xFFFFFFFF):
+            def make(seed):
+                payloads = fa_payloads(14, copy_word, seed=seed)
+                return payloads, fa_line(payloads)
+            payloads, bits = fa_stimulus(make, [copy_end(k) for k in range(14)] + [true_end(k) for k in range(14)],
+                                         sync_errs)
+            records, _ = fa_run(bits, sync_errs, miss_limit)
+            # SCAN meets the true word of frame 0 before the copy; LOCK from true_end(2) on.
+            assert state_changes(records) == acquisition(true_end(0)), state_changes(records)
+            assert polarity_changes(records) == []
+            assert all(r["suspect_count_next"] == 0 for r in records)
+            for k in range(3, 14):
+                assert records[copy_end(k - 1) - 1]["sync_seen_next"] == 0
+                assert all(records[p]["sync_seen_next"] == 1 for p in range(copy_end(k - 1), true_end(k)))
+                assert records[true_end(k)]["suspect"] == 0
+            closes = [(p, r["sum_ok"]) for p, r in enumerate(records) if r["frame_close"]]
+            assert closes == [(true_end(k), 1) for k in range(3, 14)], closes
+
+
+@check("false alignment: the exit has priority over an inverted hit and over the miss at MISS_LIMIT")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        bad = error_mask(sync_errs + 1)
+        # The copy that ends the fourth suspect slot (frame 7's) is complemented: an inverted
+        # hit there would flip the polarity; the exit goes to SCAN with polarity unchanged.
+        def make_inverted(seed):
+            payloads = fa_payloads(13, copy_masks={7: 0xFFFFFFFF}, seed=seed)
+            return payloads, fa_line(payloads, {k: bad for k in range(4)})
+        payloads, bits = fa_stimulus(make_inverted, [copy_end(k) for k in range(13)] +
+                                     [true_end(k) for k in range(4, 13)], sync_errs)
+        records, _ = fa_run(bits, sync_errs, miss_limit)
+        expected = acquisition(copy_end(0)) + [(copy_end(7), SCAN)] + acquisition(true_end(8))
+        assert state_changes(records) == expected, (sync_errs, miss_limit, state_changes(records))
+        exit_record = records[copy_end(7)]
+        assert exit_record["polarity_next"] == 0 and exit_record["miss_count_next"] == 0
+        assert exit_record["sync_errors"] == 0 and exit_record["sum_ok"] == 0
+        assert polarity_changes(records) == []
+        # The copies of frames 3 .. 7 are damaged: the LOCK boundaries copy_end(3) .. (7) are
+        # misses. With MISS_LIMIT <= 5 the miss at MISS_LIMIT falls on copy_end(2 + MISS_LIMIT):
+        # for MISS_LIMIT 5 that is copy_end(7), the fourth suspect boundary, and both rows give
+        # SCAN with miss_count 0. Below 5 the misses end LOCK first; above, the suspect count does.
+        def make_missed(seed):
+            payloads = fa_payloads(14, copy_masks={k: bad for k in range(3, 8)}, seed=seed)
+            return payloads, fa_line(payloads, {k: bad for k in range(4)})
+        payloads, bits = fa_stimulus(make_missed, [copy_end(k) for k in range(14) if not 3 <= k <= 7] +
+                                     [true_end(k) for k in range(4, 14)], sync_errs)
+        records, _ = fa_run(bits, sync_errs, miss_limit)
+        exit_at = copy_end(min(2 + miss_limit, 7))
+        # SCAN resumes after exit_at and meets the next true word, one frame after exit_at's frame.
+        next_true = true_end((exit_at - FA_LEAD) // FA_BITS + 1)
+        expected = acquisition(copy_end(0)) + [(exit_at, SCAN)] + acquisition(next_true)
+        assert state_changes(records) == expected, (sync_errs, miss_limit, state_changes(records))
+        exit_record = records[exit_at]
+        assert exit_record["miss_count_next"] == 0 and exit_record["suspect_count_next"] == 0
+        assert exit_record["false_lock"] == int(miss_limit >= 5)
+        misses = [records[copy_end(k)]["miss_count_next"] for k in range(3, (exit_at - FA_LEAD) // FA_BITS)]
+        assert misses == list(range(1, len(misses) + 1)), misses
+        assert polarity_changes(records) == []
+
+
+@check("false alignment: a copy of the inverted sync word locks inverted, ends the same way, and relocks upright")
+def _():
+    for sync_errs, miss_limit in FA_SETTINGS:
+        def make(seed):
+            payloads = fa_payloads(13, SYNC_WORD ^ 0xFFFFFFFF, seed=seed)
+            return payloads, fa_line(payloads, {k: error_mask(sync_errs + 1) for k in range(4)})
+        payloads, bits = fa_stimulus(make, [copy_end(k) for k in range(13)] + [true_end(k) for k in range(4, 13)],
+                                     sync_errs)
+        assert not any(slot_checksum_ok(bits, copy_end(k), inverted=True) for k in range(1, 13))
+        records, _ = fa_run(bits, sync_errs, miss_limit)
+        # SCAN takes the inverted copy (polarity 1); in LOCK the true word is seen inverted,
+        # which marks the slot all the same. The exit keeps polarity 1; SCAN then takes the
+        # true word as an inverted match and flips back.
+        expected = acquisition(copy_end(0)) + [(copy_end(7), SCAN)] + acquisition(true_end(8))
+        assert state_changes(records) == expected, (sync_errs, miss_limit, state_changes(records))
+        assert polarity_changes(records) == [(copy_end(0), 1), (true_end(8), 0)], polarity_changes(records)
+        assert after_boundaries(records, [copy_end(k) for k in range(3, 8)]) == [0, 1, 2, 3, 0]
+        closes = [(p, r["sum_ok"]) for p, r in enumerate(records) if r["frame_close"]]
+        assert closes == [(copy_end(k), 0) for k in range(3, 8)] + [(true_end(11), 1), (true_end(12), 1)]
+
+
+@check("false alignment: sync_seen and suspect_count are 0 outside LOCK, after a boundary and after a restart")
+def _():
+    # Every next value of the frame-sync step against the specification's equations, over
+    # random contexts of every state (each bit a random line bit).
+    rng = np.random.default_rng(41)
+    for sync_errs, miss_limit in FA_SETTINGS:
+        for _ in range(3000):
+            state = int(rng.integers(0, 4))
+            length = FA_BITS
+            bit_count = int(rng.choice([length - 1, int(rng.integers(0, length - 1))])) if state else 0
+            near = SYNC_WORD ^ error_mask(int(rng.integers(0, 33)))
+            shift_reg = int(rng.choice([near >> 1 | (near & 1) << 31, int(rng.integers(0, 1 << 32))]))
+            sync_seen, suspect_count = int(rng.integers(0, 2)), int(rng.integers(0, 4))
+            check_match, polarity, decision = (int(v) for v in rng.integers(0, 2, 3))
+            miss_count = int(rng.integers(0, miss_limit))
+            out = model.frame_sync(1, decision, SYNC_WORD, FA_LEN, state, shift_reg, polarity, bit_count,
+                                   miss_count, sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=sync_seen,
+                                   suspect_count=suspect_count, check_match=check_match)
+            errs = bin((((shift_reg << 1) | (decision ^ polarity)) & 0xFFFFFFFF) ^ SYNC_WORD).count("1")
+            seen_here = errs <= sync_errs or errs >= 32 - sync_errs
+            boundary = state != SCAN and bit_count + 1 == length
+            suspect = state == LOCK and boundary and not check_match and sync_seen
+            if state == LOCK and not boundary:
+                assert out["sync_seen_next"] == int(sync_seen or seen_here)
+                assert out["suspect_count_next"] == suspect_count
+                assert out["fs_state_next"] == LOCK
+            elif state == LOCK and suspect and suspect_count + 1 == 4:
+                assert (out["fs_state_next"], out["miss_count_next"], out["polarity_next"]) == (SCAN, 0, polarity)
+                assert out["sync_seen_next"] == 0 and out["suspect_count_next"] == 0
+            else:
+                assert out["sync_seen_next"] == 0
+                stays = out["fs_state_next"] == LOCK and state == LOCK
+                assert out["suspect_count_next"] == (suspect_count + 1 if stays and suspect else 0)
+                if state == LOCK:
+                    # The other LOCK rows decide as before: SCAN only at MISS_LIMIT.
+                    miss = errs > sync_errs and errs < 32 - sync_errs
+                    assert (out["fs_state_next"] == SCAN) == (miss and miss_count + 1 == miss_limit)
+            # No bit: nothing changes.
+            idle = model.frame_sync(0, decision, SYNC_WORD, FA_LEN, state, shift_reg, polarity, bit_count,
+                                    miss_count, sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=sync_seen,
+                                    suspect_count=suspect_count, check_match=check_match)
+            assert (idle["sync_seen_next"], idle["suspect_count_next"]) == (sync_seen, suspect_count)
+    assert model.FALSE_LOCK_FRAMES == 4 and model.SUSPECT_W == 2
+    # Restart: the initial context, a fresh channel, and a channel stopped inside a false LOCK
+    # with a count running (leave_lock, as at a cfg write or reset).
+    initial = model.initial_context(settings_for(78.125)["bit_rate"])
+    assert initial["sync_seen"] == 0 and initial["suspect_count"] == 0
+    def make(seed):
+        payloads = fa_payloads(13, seed=seed)
+        return payloads, fa_line(payloads, {k: error_mask(3) for k in range(4)})
+    payloads, bits = fa_stimulus(make, [copy_end(k) for k in range(13)] + [true_end(k) for k in range(4, 13)], 2)
+    channel = model.ChannelModel(settings_for(78.125, frame_len=FA_LEN))
+    assert channel.context == initial
+    for index, bit in enumerate(bits[:copy_end(5) + 100]):
+        channel._bit_and_frame(int(bit), index)
+    assert channel.locked and channel.context["suspect_count"] == 2 and channel.context["sync_seen"] == 1
+    channel.leave_lock(copy_end(5) + 100)
+    assert channel.context["sync_seen"] == 0 and channel.context["suspect_count"] == 0
+
+
+@check("false alignment: the channel model on a BPSK line leaves the false LOCK and delivers the true frames")
+def _():
+    def make(seed):
+        payloads = fa_payloads(16, seed=seed)
+        return payloads, fa_line(payloads, {k: error_mask(3) for k in range(4)})
+    payloads, line = fa_stimulus(make, [copy_end(k) for k in range(16)] + [true_end(k) for k in range(4, 16)], 2)
+    bits = [0, 1] * 7 + line
+    samples = bpsk(bits, 78.125, 700, offset_hz=-150.0)
+    settings = settings_for(78.125, frame_len=FA_LEN)
+    fast = compare_paths(samples, settings, [3000, 40001])
+    entering = [entering for _, entering in fast.lock_events]
+    assert entering == [1, 0, 1], fast.lock_events
+    leave_at = fast.lock_events[1][0]
+    before = [f for f in fast.frames if f["index"] <= leave_at]
+    after = [f for f in fast.frames if f["index"] > leave_at]
+    assert before and not any(f["sum_ok"] for f in before)
+    assert after and all(f["sum_ok"] for f in after)
+    assert [f["words"] for f in after] == payloads[16 - 1 - len(after):16 - 1]
+    # The block model keeps the new context across its runs as the channel model does.
+    result = model.run_block(block_stim({0: samples}, {0: [cfg_row(0, settings)]}))
+    assert result[0]["epochs"][0]["frames"] == [(f["words"], f["sum_ok"]) for f in fast.frames]
+    # The block also stops the channel at the end of its samples.
+    assert result[0]["epochs"][0]["lock_events"] == fast.lock_events + [(len(samples), 0)]
 
 
 @check("cfg check: drop, disable, enable, reject by frame length and bit-rate word")
@@ -777,7 +1214,7 @@ def _():
     # the limits at k = 8 (0x171717DF: d_8 = 3; 0x11FE01BF: d_8 + 8 = 29)
     for word, accepted in ((0x0000FFFF, False), (0x55555557, False), (0xE2E2E2CA, False), (0x00FF00FF, False),
                            (0x33333333, False), (0x171717DF, True), (0x11FE01BF, True)):
-        bits = sum((frame_line_bits(payload, sync_word=word) for _ in range(10)), [])
+        bits = sum((frame_line_bits(payload, sync_word=word) for _ in range(12)), [])
         samples = bpsk(bits, 78.125, 700, offset_hz=100.0)
         alone = model.run_channel(samples, dict(settings, sync_word=word))
         assert len(alone.frames) >= 5, hex(word)

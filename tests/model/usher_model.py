@@ -52,6 +52,8 @@ FS_CHECK = 1
 FS_VERIFY = 2
 FS_LOCK = 3
 MISS_W = 4
+FALSE_LOCK_FRAMES = 4
+SUSPECT_W = 2
 FLETCHER_MOD = 0xFFFF
 
 FS_NAMES = {FS_SCAN: "SCAN", FS_CHECK: "CHECK", FS_VERIFY: "VERIFY", FS_LOCK: "LOCK"}
@@ -372,20 +374,29 @@ def frame_bits(frame_len):
 
 
 def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_reg, polarity, bit_count,
-               miss_count, maxlen=256, sync_errs=2, miss_limit=3):
+               miss_count, maxlen=256, sync_errs=2, miss_limit=3, sync_seen=0, suspect_count=0, check_match=0):
     """One step of the frame synchronizer (specification section 6).
 
-    Returns the _next context fields, the word event, lock_next, frame_boundary (a bit in
-    CHECK, VERIFY or LOCK with bit_count + 1 = L), sync_errors (the matched-polarity error
-    count at that boundary), frame_close (a frame boundary with fs_state = LOCK: the slot's
-    frame closes) and frame_confirmed (errs <= E: the next sync word matched in the
-    polarity the frame was read with). word_index, word_data and the word kind flags are
-    meaningful only with word_valid, sync_errors only with frame_boundary, frame_confirmed
-    only with frame_close; they are 0 otherwise."""
+    sync_seen, suspect_count and check_match are the context before the bit (partition D);
+    check_match is only read, for the false-alignment rule (a LOCK boundary is suspect when
+    check_match is low and sync_seen is high; FALSE_LOCK_FRAMES consecutive suspect
+    boundaries return the channel to SCAN before every other LOCK row). A caller that does
+    not carry sync_seen_next and suspect_count_next from bit to bit runs without that rule.
+
+    Returns the _next context fields (sync_seen_next and suspect_count_next among them), the
+    word event, lock_next, frame_boundary (a bit in CHECK, VERIFY or LOCK with bit_count + 1
+    = L), sync_errors (the matched-polarity error count at that boundary), frame_close (a
+    frame boundary with fs_state = LOCK: the slot's frame closes), frame_confirmed (errs <=
+    E: the next sync word matched in the polarity the frame was read with), suspect (a LOCK
+    boundary whose frame is suspect) and false_lock (the suspect boundary that ends the
+    LOCK). word_index, word_data and the word kind flags are meaningful only with
+    word_valid, sync_errors only with frame_boundary, frame_confirmed and suspect only with
+    frame_close; they are 0 otherwise."""
     out = dict(fs_state_next=fs_state, shift_reg_next=shift_reg, polarity_next=polarity,
-               bit_count_next=bit_count, miss_count_next=miss_count, word_valid=0, word_index=0,
+               bit_count_next=bit_count, miss_count_next=miss_count, sync_seen_next=sync_seen,
+               suspect_count_next=suspect_count, word_valid=0, word_index=0,
                word_data=0, word_first=0, word_is_data=0, word_is_sum2=0, word_is_sum1=0,
-               frame_boundary=0, sync_errors=0, frame_close=0, frame_confirmed=0)
+               frame_boundary=0, sync_errors=0, frame_close=0, frame_confirmed=0, suspect=0, false_lock=0)
     if bit_valid:
         line_bit = bit_decision ^ polarity
         shift_next = ((shift_reg << 1) | line_bit) & SYNC_MASK
@@ -393,6 +404,10 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
         match = errs <= sync_errs
         inverted = errs >= SYNC_W - sync_errs
         out["shift_reg_next"] = shift_next
+        # Both false-alignment fields are 0 outside LOCK and after every boundary; the LOCK
+        # rows below set them where they differ.
+        out["sync_seen_next"] = 0
+        out["suspect_count_next"] = 0
         count = bit_count + 1
         if fs_state == FS_SCAN:
             out["bit_count_next"] = 0
@@ -410,6 +425,7 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
                 # Frame close: an inverted hit (a cycle slip) or a miss does not confirm the frame.
                 out["frame_close"] = 1
                 out["frame_confirmed"] = int(match)
+                out["suspect"] = int(not check_match and bool(sync_seen))
             if fs_state == FS_CHECK:
                 out["fs_state_next"] = FS_VERIFY if match else FS_SCAN
             elif fs_state == FS_VERIFY:
@@ -418,6 +434,13 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
                     out["miss_count_next"] = 0
                 else:
                     out["fs_state_next"] = FS_SCAN
+            elif not check_match and sync_seen and suspect_count + 1 == FALSE_LOCK_FRAMES:
+                # False alignment: the sync word also passed off the boundary and the checksum
+                # failed in FALSE_LOCK_FRAMES slots in a row; this row precedes the sync-word rows.
+                out["suspect"] = 1
+                out["false_lock"] = 1
+                out["fs_state_next"] = FS_SCAN
+                out["miss_count_next"] = 0
             elif match or inverted:
                 out["miss_count_next"] = 0
                 if inverted:
@@ -427,8 +450,13 @@ def frame_sync(bit_valid, bit_decision, sync_word, frame_len, fs_state, shift_re
             else:
                 out["fs_state_next"] = FS_SCAN
                 out["miss_count_next"] = 0
+            if out["fs_state_next"] == FS_LOCK and out["suspect"]:
+                out["suspect_count_next"] = suspect_count + 1
         else:
             out["bit_count_next"] = count
+            if fs_state == FS_LOCK:
+                out["sync_seen_next"] = int(bool(sync_seen) or match or inverted)
+                out["suspect_count_next"] = suspect_count
             if fs_state == FS_LOCK and count % WORD_W == 0 and count <= WORD_W * (frame_len + 2):
                 word_index = count // WORD_W - 1
                 out.update(word_valid=1, word_index=word_index, word_data=shift_next & WORD_MASK,
@@ -522,7 +550,7 @@ def initial_context(bit_rate_word, smp_w=12, phase_w=24):
                 agc_code=agc_initial(bit_rate_word, smp_w, phase_w), agc_average=AGC_AVG_INIT << AGC_AVG_FRAC,
                 prev_abs_i=0, prev_norm_i=0, prev_norm_q=0, lock_average=0, carrier_lock=0,
                 fs_state=FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0,
-                sum1=0, sum2=0, check_match=0)
+                sum1=0, sum2=0, check_match=0, sync_seen=0, suspect_count=0)
 
 
 @functools.lru_cache(maxsize=None)
@@ -563,7 +591,7 @@ class ChannelModel:
         """A cfg write or reset at this sample index clears lock (the channel stops here)."""
         if self.locked:
             self.lock_events.append((index, 0))
-            self.context["fs_state"] = FS_SCAN
+            self.context.update(fs_state=FS_SCAN, sync_seen=0, suspect_count=0)
 
     def trace_arrays(self):
         return {name: np.asarray(values, dtype=np.int64) for name, values in self.trace.items()}
@@ -577,7 +605,8 @@ class ChannelModel:
         self.bits.append((index, decision, ctx["polarity"]))
         sync = frame_sync(1, decision, cfg["sync_word"], cfg["frame_len"], ctx["fs_state"], ctx["shift_reg"],
                           ctx["polarity"], ctx["bit_count"], ctx["miss_count"], prm["maxlen"],
-                          prm["sync_errs"], prm["miss_limit"])
+                          prm["sync_errs"], prm["miss_limit"], sync_seen=ctx["sync_seen"],
+                          suspect_count=ctx["suspect_count"], check_match=ctx["check_match"])
         check = fletcher(sync["word_valid"], sync["word_first"], sync["word_is_data"], sync["word_is_sum2"],
                          sync["word_is_sum1"], sync["word_data"], ctx["sum1"], ctx["sum2"], ctx["check_match"],
                          sync["frame_close"], sync["frame_confirmed"])
@@ -603,7 +632,8 @@ class ChannelModel:
         ctx.update(fs_state=sync["fs_state_next"], shift_reg=sync["shift_reg_next"],
                    polarity=sync["polarity_next"], bit_count=sync["bit_count_next"],
                    miss_count=sync["miss_count_next"], sum1=check["sum1_next"], sum2=check["sum2_next"],
-                   check_match=check["check_match_next"])
+                   check_match=check["check_match_next"], sync_seen=sync["sync_seen_next"],
+                   suspect_count=sync["suspect_count_next"])
 
     def _record(self, index, mid, phase_error, timing_error, norm_i, norm_q, fll_error):
         if self.trace is not None:
