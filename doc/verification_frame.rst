@@ -67,7 +67,7 @@ unit_clock_gate_icarus          Icarus     the same
 unit_frame_checkers             Verilator  deliberate test bugs (below); ``make frame-planted``
 ==============================  =========  ====================================================
 
-Not run in Icarus, for time: unit_frame_sync_p7 (350,000 steps), unit_frame_out_one and
+Not run in Icarus, for time: unit_frame_sync_p7 (426,000 steps), unit_frame_out_one and
 the worst-case pattern at CHANNELS 16 and MAXLEN 256 (7.3 million cycles; Icarus runs
 about 12,000 cycles a second, so it runs the bench at CHANNELS 3, MAXLEN 5 only).
 The frame buffer has no bench of its own: it is tested together with frame out in
@@ -78,12 +78,17 @@ usher_frame_sync
 
 ``gen_frame_sync.py`` builds receiver bit streams (sync word, data, Fletcher words, MSB
 first; line inversion for the Costas ambiguity) and runs ``model.frame_sync`` over them
-with the context fed back; the bench holds the context and compares every output of each
-step with the model. The word fields are compared only with ``word_valid`` (the model
-defines them only then). Idle steps (``bit_valid`` low, random decision) are mixed in and
-must leave the context unchanged. Each directed scenario is drawn until the model shows
-the event it is meant to cover at the planted bit (for example "SCAN left exactly at the
-planted word"); one that cannot be drawn stops the generator, so the test fails.
+with the context fed back; the bench holds the context (``sync_seen`` and
+``suspect_count`` included) and compares every output of each step with the model. The
+word fields are compared only with ``word_valid`` (the model defines them only then).
+Idle steps (``bit_valid`` low, random decision) are mixed in and must leave the context
+unchanged. ``check_match`` is an input that the vectors give at every step: the model's
+Fletcher-32 step run on the trace's word events (as the pipeline makes it), or a value
+planted at each LOCK close (high only at a close on a transmitted sync word, or as the
+scenario says) with a random value at every other step, which the unit must not read.
+Each directed scenario is drawn until the model shows the event it is meant to cover at
+the planted bit (for example "SCAN left exactly at the planted word"); one that cannot be
+drawn stops the generator, so the test fails.
 
 * Sync word with 0 .. SYNC_ERRS + 1 bit errors, plain and inverted, evaluated in SCAN,
   CHECK, VERIFY and LOCK (inverted in LOCK is a cycle slip: the line stays inverted).
@@ -97,8 +102,47 @@ planted word"); one that cannot be drawn stops the generator, so the test fails.
 * Frame lengths 1, 2, 3 and MAXLEN: LOCK and exactly (frames - 2) x (N + 2) words.
 * Six random streams with random lengths, sync errors, inversions, junk and data bit
   errors; 3,000 single steps from random legal contexts near boundaries and word ends.
+* False alignment (section 6): a copy of the sync word at a fixed payload offset of
+  every frame (in the data words, so that the true alignment's checksum covers it; with
+  MAXLEN 1 over the checksum words, with check_match planted), the true sync words of
+  the first frames sent with 16 bit errors. For each scenario the generator derives
+  from the stream's layout, not from the model, the bit where SCAN takes the copy of
+  frame 0, the false LOCK two frames later, the suspect count after every LOCK close,
+  the close where LOCK ends (SCAN, miss count 0, polarity kept), the CHECK on the next
+  true sync word in the line's polarity and the LOCK on it two frames later, held to
+  the end; every word event after that LOCK must be a transmitted word. Cases: the true
+  word late (first LOCK slot sees it: exit at the 4th close, true LOCK within 7 frames
+  of the first suspect slot, the Recovery bound), the true word already present while
+  the candidate is in CHECK (within 9 frames of that word), two LOCK slots without the
+  true word (not suspect: exit at the 6th close), an inverted copy, the count started
+  over by a slot without the true word and by a slot planted with a good checksum (at
+  the 2nd and the 4th close), the exit on an inverted copy (an inverted hit: no flip,
+  sync_errors 0, not confirmed) for both copy polarities, and the exit on the
+  MISS_LIMIT-th miss (copies missed with SYNC_ERRS + 1 errors; close max(4, MISS_LIMIT)).
+* A true LOCK with FALSE_LOCK_FRAMES + 2 frames failing their checksum (one data bit
+  inverted) and no off-boundary match, twice, and with a plain or inverted copy in
+  every frame's data and good checksums: LOCK held, suspect count 0 throughout,
+  sync_seen high from each copy's last bit to the close.
+* A timing slip (one extra line bit in LOCK): miss j at close j + 1 with suspect count
+  j - 1, so LOCK ends at miss min(MISS_LIMIT, 5), by MISS_LIMIT or, at MISS_LIMIT 15,
+  by the false-alignment row; SCAN takes the late word at the next bit.
+* One step at a LOCK boundary for every suspect count (0 .. 3), sync_seen,
+  check_match, miss count (0 and MISS_LIMIT - 1) and boundary word (a hit and an
+  inverted hit with SYNC_ERRS errors, a miss): the order of the rows. Six random streams
+  with a copy at a fixed offset in most frames (plain or inverted, some with errors),
+  random sync errors, junk, inversions and data bit errors, with check_match planted at
+  random per LOCK close; the 3,000 random contexts have any legal sync_seen and suspect
+  count in LOCK and a random check_match.
 * Parameter variants: SYNC_ERRS 0 / MISS_LIMIT 1 / MAXLEN 1 and SYNC_ERRS 7 /
   MISS_LIMIT 15 / MAXLEN 1024.
+* ``sync_seen_next`` and ``suspect_count_next`` at every step. The generator computes
+  both again from section 6, False alignment, independently of the model, with every
+  row of a LOCK boundary (the false-alignment row first), stops on a disagreement, and
+  requires in the emitted vectors a suspect close kept in LOCK, the exit on a hit of the
+  copy, on an inverted hit and on the MISS_LIMIT-th miss, and the count started over by
+  a good checksum and by a slot without the word (also a suspect frame at the MISS_LIMIT
+  exit when 1 < MISS_LIMIT <= 4). At the default parameters: 23 exits, 130 suspect
+  closes kept in LOCK (``make test``, unit_frame_sync).
 * ``frame_boundary`` at every step and ``sync_errors`` at every boundary. The generator
   computes both again from section 6 independently of the model (a boundary is a bit in
   CHECK, VERIFY or LOCK with bit_count + 1 = L; the count is 32 - errs for an inverted
@@ -111,7 +155,7 @@ planted word"); one that cannot be drawn stops the generator, so the test fails.
   a frame boundary with fs_state = LOCK before the bit; it is confirmed when errs <=
   SYNC_ERRS, so an inverted hit and a miss, the one that returns to SCAN included, do not
   confirm), stops if a word event and a close fall on one bit, and requires closes of
-  both kinds (485 closes at the default parameters, 265 confirmed; ``make test``,
+  both kinds (879 closes at the default parameters, 516 confirmed; ``make test``,
   unit_frame_sync).
 
 usher_fletcher
@@ -374,6 +418,14 @@ Limits of these tests
   CHECK and VERIFY boundaries, each failed unit_frame_sync; the formal frame-sync proof
   did not pass on copies whose sum_ok ignores frame_confirmed, whose frame_confirmed
   accepts an inverted hit, or that also close on word events.
+* Probes of the frame-sync generator (not committed; run by hand once): with its
+  per-step false-alignment check switched off, a model wrapped to leave LOCK one suspect
+  frame early, to keep the count over a frame that is not suspect, to set sync_seen at a
+  boundary, to flip the polarity at an exit on an inverted hit, or to have no
+  false-alignment row, each stopped the generator on a scenario fact. A copy of the
+  default vectors with one expected sync_seen_next and one suspect_count_next changed
+  failed tb_frame_sync at those steps. No RTL copy was probed for the false-alignment
+  rule.
 
 * The "frame started over a page in FILL" case cannot happen in operation and the bench
   never drives it; only the checker covers it (proved alive by fb_release_lost).

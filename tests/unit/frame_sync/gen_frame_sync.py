@@ -1,7 +1,7 @@
-# Vectors for tb_frame_sync: bit streams with planted sync words, errors, inversions and
-# misses, each step's expected outputs from the receiver model (specification section 6),
-# including the frame boundary flag, the matched-polarity sync error count and the frame close.
-# Usage: gen_frame_sync.py OUT [MAXLEN=n] [SYNC_ERRS=n] [MISS_LIMIT=n] [SEED_NAME=name]
+# Vectors for tb_frame_sync: bit streams with planted sync words, errors, inversions, misses
+# and payload copies of the sync word, with check_match planted per step, and each step's
+# expected outputs from the receiver model (specification section 6), false-alignment fields
+# included. Usage: gen_frame_sync.py OUT [MAXLEN=n] [SYNC_ERRS=n] [MISS_LIMIT=n] [SEED_NAME=name]
 import os
 import random
 import sys
@@ -13,10 +13,23 @@ SCAN, CHECK, VERIFY, LOCK = model.FS_SCAN, model.FS_CHECK, model.FS_VERIFY, mode
 STATE_NAMES = {SCAN: "SCAN", CHECK: "CHECK", VERIFY: "VERIFY", LOCK: "LOCK"}
 MASK32 = 0xFFFFFFFF
 RETRIES = 200
+# False alignment (section 6): consecutive suspect frames that end a LOCK, and the width of
+# their count
+FALSE_LOCK_FRAMES = 4
+SUSPECT_W = 2
+# Bit errors of a true sync word sent so that it matches in neither polarity (SYNC_ERRS < 16)
+CORRUPT_ERRORS = 16
 
 
 def word_bits(value, width):
     return [(value >> (width - 1 - i)) & 1 for i in range(width)]
+
+
+def bits_value(bits):
+    value = 0
+    for bit in bits:
+        value = (value << 1) | bit
+    return value
 
 
 def fletcher_words(data):
@@ -34,6 +47,7 @@ class Stream:
         self.bits = []
         self.where = []
         self.frames = {}
+        self.starts = {}
 
     def junk(self, rng, count):
         for _ in range(count):
@@ -41,12 +55,21 @@ class Stream:
             self.where.append(None)
 
     def frame(self, rng, sync_word, frame_len, inversion, sync_error_mask=0, sync_inverted=False,
-              data=None, planted=None):
+              data=None, planted=None, embed=None, data_flip=None):
         """One frame on the line. planted = (bit offset in the payload, 32-bit word): the word is
-        written over the payload there (the sync word inside the payload)."""
+        written over the payload there (the sync word inside the payload). embed = (bit offset in
+        the data words, 32-bit word): the same, but part of the data, so that the checksum words
+        cover it. data_flip = a data bit inverted after the checksum (a line bit error)."""
         frame_id = len(self.frames)
         if data is None:
             data = [rng.getrandbits(16) for _ in range(frame_len)]
+        if embed is not None:
+            offset, value = embed
+            data_bits = []
+            for word in data:
+                data_bits += word_bits(word, 16)
+            data_bits[offset:offset + 32] = word_bits(value, 32)
+            data = [bits_value(data_bits[16 * k:16 * k + 16]) for k in range(frame_len)]
         sum2, sum1 = fletcher_words(data)
         payload = []
         for word in data + [sum2, sum1]:
@@ -54,6 +77,8 @@ class Stream:
         if planted is not None:
             offset, value = planted
             payload[offset:offset + 32] = word_bits(value, 32)
+        if data_flip is not None:
+            payload[data_flip] ^= 1
         sync = (sync_word ^ sync_error_mask) & MASK32
         if sync_inverted:
             sync ^= MASK32
@@ -65,10 +90,53 @@ class Stream:
                 value = (value << 1) | bit
             words.append(value)
         self.frames[frame_id] = words
+        self.starts[frame_id] = len(self.bits)
         for position, bit in enumerate(line):
             self.bits.append(bit ^ inversion)
             self.where.append((frame_id, position))
         return frame_id
+
+
+class FletcherCheck:
+    """check_match as the pipeline makes it: the receiver model's Fletcher-32 step run on the
+    word events of the trace, from the context's initial value 0."""
+
+    def __init__(self):
+        self.sum1, self.sum2, self.check_match = 0, 0, 0
+
+    def value(self, lock_boundary, bit_index, close_number):
+        return self.check_match
+
+    def after(self, out):
+        result = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
+                                out["word_is_sum1"], out["word_data"], self.sum1, self.sum2, self.check_match)
+        self.sum1, self.sum2 = result["sum1_next"], result["sum2_next"]
+        self.check_match = result["check_match_next"]
+
+
+class PlantedCheck:
+    """check_match planted per LOCK close: plan(close number from 1, bit index) gives the value at
+    each LOCK boundary; every other step gets a random value, which the unit must not read."""
+
+    def __init__(self, plan, rng):
+        self.plan, self.rng = plan, rng
+
+    def value(self, lock_boundary, bit_index, close_number):
+        if lock_boundary:
+            return int(bool(self.plan(close_number, bit_index)))
+        return self.rng.getrandbits(1)
+
+    def after(self, out):
+        pass
+
+
+def true_boundary_plan(stream):
+    """check_match 1 at a close on the last bit of a transmitted sync word (the slot was read at
+    the true alignment), 0 at any other close: a Fletcher result planted by alignment."""
+    def plan(close_number, bit_index):
+        where = stream.where[bit_index]
+        return where is not None and where[1] == 31
+    return plan
 
 
 class Generator:
@@ -85,16 +153,81 @@ class Generator:
             "lock_miss", "lock_to_scan")}
         # Frame closes, confirmed and not (section 6, frame close)
         self.closes = {"confirmed": 0, "unconfirmed": 0}
+        # LOCK boundaries of the false-alignment rule (section 6, False alignment): a suspect
+        # frame that stays in LOCK, the exit and the exit together with a hit of the copy, an
+        # inverted hit and the MISS_LIMIT-th miss, the count started over by a good checksum
+        # and by a slot without the sync word, and a suspect frame at the MISS_LIMIT exit
+        self.false_kinds = {name: 0 for name in (
+            "suspect", "false_exit", "false_exit_hit", "false_exit_inverted", "false_exit_miss_limit",
+            "reset_by_checksum", "reset_by_unseen", "suspect_at_miss_limit")}
 
-    def step(self, ctx, valid, decision):
+    def step(self, ctx, valid, decision, check_match):
         out = model.frame_sync(valid, decision, ctx["sync_word"], ctx["frame_len"], ctx["fs_state"],
                                ctx["shift_reg"], ctx["polarity"], ctx["bit_count"], ctx["miss_count"],
-                               maxlen=self.maxlen, sync_errs=self.sync_errs, miss_limit=self.miss_limit)
+                               maxlen=self.maxlen, sync_errs=self.sync_errs, miss_limit=self.miss_limit,
+                               sync_seen=ctx["sync_seen"], suspect_count=ctx["suspect_count"],
+                               check_match=check_match)
         out["boundary_kind"] = self.check_boundary(ctx, valid, decision, out)
+        out["false_kinds"] = self.check_false_alignment(ctx, valid, decision, check_match, out)
         new = dict(ctx, fs_state=out["fs_state_next"], shift_reg=out["shift_reg_next"],
                    polarity=out["polarity_next"], bit_count=out["bit_count_next"],
-                   miss_count=out["miss_count_next"])
+                   miss_count=out["miss_count_next"], sync_seen=out["sync_seen_next"],
+                   suspect_count=out["suspect_count_next"])
         return out, new
+
+    def check_false_alignment(self, ctx, valid, decision, check_match, out):
+        """sync_seen_next, suspect_count_next and every row of a LOCK boundary written again from
+        section 6 (state table and False alignment), independently of the model: a disagreement
+        stops the generator. Returns the false-alignment kinds of a LOCK boundary."""
+        sync_errs, kinds = self.sync_errs, []
+        state, seen, count = ctx["fs_state"], ctx["sync_seen"], ctx["suspect_count"]
+        if not valid:
+            # Every _next field equals its input without a bit
+            want = dict(sync_seen_next=seen, suspect_count_next=count)
+        else:
+            shift_next = ((ctx["shift_reg"] << 1) | (decision ^ ctx["polarity"])) & MASK32
+            errs = bin(shift_next ^ ctx["sync_word"]).count("1")
+            match, inverted = errs <= sync_errs, errs >= 32 - sync_errs
+            boundary = state != SCAN and ctx["bit_count"] + 1 == model.frame_bits(ctx["frame_len"])
+            if state != LOCK:
+                want = dict(sync_seen_next=0, suspect_count_next=0)
+            elif not boundary:
+                want = dict(sync_seen_next=int(bool(seen) or match or inverted), suspect_count_next=count)
+            else:
+                suspect = not check_match and seen
+                polarity, misses = ctx["polarity"], ctx["miss_count"]
+                if suspect and count + 1 == FALSE_LOCK_FRAMES:
+                    # The false-alignment row comes before every other LOCK row
+                    state_next, polarity_next, misses_next = SCAN, polarity, 0
+                    kinds.append("false_exit")
+                    if match:
+                        kinds.append("false_exit_hit")
+                    elif inverted:
+                        kinds.append("false_exit_inverted")
+                    elif misses + 1 == self.miss_limit:
+                        kinds.append("false_exit_miss_limit")
+                elif match:
+                    state_next, polarity_next, misses_next = LOCK, polarity, 0
+                elif inverted:
+                    state_next, polarity_next, misses_next = LOCK, polarity ^ 1, 0
+                elif misses + 1 < self.miss_limit:
+                    state_next, polarity_next, misses_next = LOCK, polarity, misses + 1
+                else:
+                    state_next, polarity_next, misses_next = SCAN, polarity, 0
+                    if suspect:
+                        kinds.append("suspect_at_miss_limit")
+                if suspect and state_next == LOCK:
+                    kinds.append("suspect")
+                if not suspect and count > 0:
+                    kinds.append("reset_by_checksum" if check_match else "reset_by_unseen")
+                count_next = count + 1 if suspect and state_next == LOCK else 0
+                want = dict(sync_seen_next=0, suspect_count_next=count_next, fs_state_next=state_next,
+                            polarity_next=polarity_next, miss_count_next=misses_next, bit_count_next=0)
+        for name, value in want.items():
+            if out[name] != value:
+                sys.exit("gen_frame_sync: model %s %d, section 6 gives %d for check_match %d, bit %d, %r" % (
+                    name, out[name], value, check_match, decision, ctx))
+        return kinds
 
     def check_boundary(self, ctx, valid, decision, out):
         """frame_boundary, sync_errors, frame_close and frame_confirmed written again here from
@@ -135,44 +268,63 @@ class Generator:
             return "lock_inverted_hit"
         return "lock_to_scan" if after == SCAN else "lock_miss"
 
-    def simulate(self, ctx, bits, idle_rate=0.0, rng=None):
-        """Steps of (valid, decision); idle steps (bit_valid low) are inserted at random."""
+    def simulate(self, ctx, bits, idle_rate=0.0, rng=None, check=None):
+        """Steps of (valid, decision); idle steps (bit_valid low) are inserted at random. check
+        gives check_match at each step (the Fletcher result by default). A trace entry is
+        (valid, decision, outputs, context after, check_match)."""
+        if check is None:
+            check = FletcherCheck()
         steps = []
         for bit in bits:
             while rng is not None and rng.random() < idle_rate:
                 steps.append((0, rng.getrandbits(1), None))
             steps.append((1, bit, True))
         trace = []
+        bit_index, close_number = 0, 0
         for valid, decision, is_bit in steps:
-            out, ctx = self.step(ctx, valid, decision)
-            trace.append((valid, decision, out, dict(ctx)))
+            lock_boundary = bool(valid) and ctx["fs_state"] == LOCK and \
+                ctx["bit_count"] + 1 == model.frame_bits(ctx["frame_len"])
+            close_number += int(lock_boundary)
+            check_match = check.value(lock_boundary, bit_index if valid else None, close_number)
+            out, ctx = self.step(ctx, valid, decision, check_match)
+            check.after(out)
+            trace.append((valid, decision, out, dict(ctx), check_match))
+            bit_index += int(bool(valid))
         return trace, ctx
 
     def emit_load(self, ctx, tag):
         self.scenarios += 1
         self.lines.append("T %s" % tag)
-        self.lines.append("L %d %08x %d %d %d %08x %d" % (
+        self.lines.append(self.load_text(ctx))
+
+    @staticmethod
+    def load_text(ctx):
+        return "L %d %08x %d %d %d %08x %d %d %d" % (
             ctx["fs_state"], ctx["shift_reg"], ctx["polarity"], ctx["bit_count"], ctx["miss_count"],
-            ctx["sync_word"], ctx["frame_len"]))
+            ctx["sync_word"], ctx["frame_len"], ctx["sync_seen"], ctx["suspect_count"])
 
     def emit_trace(self, trace):
-        for valid, decision, out, _ in trace:
+        for valid, decision, out, _, check_match in trace:
             self.steps += 1
             if out["boundary_kind"] is not None:
                 self.boundaries[out["boundary_kind"]] += 1
             if out["frame_close"]:
                 self.closes["confirmed" if out["frame_confirmed"] else "unconfirmed"] += 1
-            self.lines.append("B %d %d %d %08x %d %d %d %d %d %04x %d %d %d %d %d %d %d %d %d" % (
-                valid, decision, out["fs_state_next"], out["shift_reg_next"], out["polarity_next"],
-                out["bit_count_next"], out["miss_count_next"], out["word_valid"], out["word_index"],
-                out["word_data"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
-                out["word_is_sum1"], out["lock_next"], out["frame_boundary"], out["sync_errors"],
-                out["frame_close"], out["frame_confirmed"]))
+            for kind in out["false_kinds"]:
+                self.false_kinds[kind] += 1
+            self.lines.append("B %d %d %d %d %08x %d %d %d %d %d %04x %d %d %d %d %d %d %d %d %d %d %d" % (
+                valid, decision, check_match, out["fs_state_next"], out["shift_reg_next"],
+                out["polarity_next"], out["bit_count_next"], out["miss_count_next"], out["word_valid"],
+                out["word_index"], out["word_data"], out["word_first"], out["word_is_data"],
+                out["word_is_sum2"], out["word_is_sum1"], out["lock_next"], out["frame_boundary"],
+                out["sync_errors"], out["frame_close"], out["frame_confirmed"], out["sync_seen_next"],
+                out["suspect_count_next"]))
 
     def fresh_context(self, sync_word, frame_len, polarity=None):
         return dict(fs_state=SCAN, shift_reg=self.rng.getrandbits(32),
                     polarity=self.rng.getrandbits(1) if polarity is None else polarity,
-                    bit_count=0, miss_count=0, sync_word=sync_word, frame_len=frame_len)
+                    bit_count=0, miss_count=0, sync_word=sync_word, frame_len=frame_len,
+                    sync_seen=0, suspect_count=0)
 
     def error_mask(self, errors):
         mask = 0
@@ -182,26 +334,30 @@ class Generator:
 
     def run(self, tag, build, check, idle_rate=0.05):
         """Draws a scenario with build() until check(trace, stream) holds in the model, then
-        emits it. A scenario that cannot be drawn stops the generator (never a silent skip)."""
+        emits it. A scenario that cannot be drawn stops the generator (never a silent skip).
+        marks may give "check" (the source of check_match; the Fletcher result otherwise) and
+        "aligned_from" (the first bit from which word events must be aligned)."""
         for _ in range(RETRIES):
             ctx, stream, marks = build()
             local = random.Random(self.rng.getrandbits(32))
-            trace, _ = self.simulate(ctx, stream.bits, idle_rate, local)
+            trace, _ = self.simulate(ctx, stream.bits, idle_rate, local, marks.get("check"))
             bit_trace = [entry for entry in trace if entry[0]]
             problem = check(bit_trace, stream, marks)
             if problem is None and marks.get("aligned_words", True):
-                problem = self.alignment_problem(bit_trace, stream, marks.get("data_exact", True))
+                problem = self.alignment_problem(bit_trace, stream, marks.get("data_exact", True),
+                                                 marks.get("aligned_from", 0))
             if problem is None:
                 self.emit_load(ctx, tag)
                 self.emit_trace(trace)
                 return
         sys.exit("gen_frame_sync: scenario %s: %s" % (tag, problem))
 
-    def alignment_problem(self, bit_trace, stream, data_exact):
-        """Every word event must sit at the end of word k of a transmitted frame and, where the
-        payload was sent without errors, carry that word: no word from a false alignment."""
-        for index, (_, _, out, _) in enumerate(bit_trace):
-            if not out["word_valid"]:
+    def alignment_problem(self, bit_trace, stream, data_exact, start=0):
+        """Every word event from bit `start` on must sit at the end of word k of a transmitted
+        frame and, where the payload was sent without errors, carry that word: no word from a
+        false alignment."""
+        for index, (_, _, out, _, _) in enumerate(bit_trace):
+            if index < start or not out["word_valid"]:
                 continue
             where = stream.where[index]
             if where is None:
@@ -475,6 +631,380 @@ class Generator:
 
         self.run(tag, build, check, idle_rate=0.1)
 
+    # ------------------------------------------------------------------ false alignment
+    def sync_word_draw(self):
+        """A sync word that passes the cfg check of section 4.3: no window 1 to 8 bits off
+        matches it in either polarity."""
+        while True:
+            word = self.rng.getrandbits(32)
+            if model.sync_word_ok(word, self.sync_errs):
+                return word
+
+    def copy_length(self):
+        """A frame length whose data words hold a 32-bit copy of the sync word where MAXLEN
+        allows it (the true alignment's checksum then covers the copy)."""
+        if self.maxlen < 2:
+            return 1
+        return self.rng.choice([2, 3, self.rng.randint(2, min(self.maxlen, 8)), min(self.maxlen, 24)])
+
+    def copy_place(self, frame_len):
+        """(embedded, offset): a copy in the data words at a bit offset, or, when they are too
+        short, anywhere in the payload written over it after the checksum."""
+        if 16 * frame_len >= 32:
+            return True, self.rng.randint(0, 16 * frame_len - 32)
+        return False, self.rng.randint(0, 16 * (frame_len + 2) - 32)
+
+    @staticmethod
+    def copy_frame(stream, rng, sync_word, frame_len, inversion, place, value, **options):
+        embedded, offset = place
+        if value is None:
+            return stream.frame(rng, sync_word, frame_len, inversion, **options)
+        if embedded:
+            return stream.frame(rng, sync_word, frame_len, inversion, embed=(offset, value), **options)
+        return stream.frame(rng, sync_word, frame_len, inversion, planted=(offset, value), **options)
+
+    @staticmethod
+    def lock_held(bit_trace, first, last):
+        """None when every bit from first to last (inclusive) leaves the channel in LOCK."""
+        for index in range(first, min(last, len(bit_trace) - 1) + 1):
+            if bit_trace[index][3]["fs_state"] != LOCK:
+                return "LOCK left at bit %d" % index
+        if last >= len(bit_trace):
+            return "the stream ends before bit %d" % last
+        return None
+
+    def scenario_false_lock(self, tag, corrupt, exit_close, copy_inverted=False, exit_word="hit",
+                            good_closes=(), recovery=None):
+        """A copy of the sync word at a fixed payload offset of every frame, with the true sync
+        words of the frames in `corrupt` sent with CORRUPT_ERRORS errors. SCAN meets the copy of
+        frame 0 first, so the channel locks on the copy (false alignment); LOCK close q (from 1)
+        falls on the copy of frame q + 2 and its slot holds the true sync word of frame q + 2.
+        Hand-derived from section 6: the slot is suspect when that word was sent clean and its
+        checksum failed (the false slot's Fletcher result fails, a draw where it passed is drawn
+        again; good_closes plant check_match high there), and
+        the LOCK ends at the close `exit_close`, where FALSE_LOCK_FRAMES suspect closes have
+        come in a row. exit_word is the copy at that close: "hit", "inverted" (an inverted hit
+        at the exit) or "miss_limit" (the copies of the last MISS_LIMIT closes up to the exit
+        are missed, so the exit falls on the MISS_LIMIT-th miss). SCAN then meets the true word
+        of frame exit_close + 3 and locks on it two frames later. recovery = frames that the
+        specification's Recovery paragraph allows from the first clean true word (9, the
+        candidate still in CHECK or VERIFY) or from the start of the first suspect slot (7)."""
+        sync_errs, miss_limit = self.sync_errs, self.miss_limit
+        frames = exit_close + 8
+
+        # The construction itself must give the exit it names (a generator fault otherwise)
+        run, count_after = 0, {}
+        for close in range(1, exit_close + 1):
+            suspect = close + 2 not in corrupt and close not in good_closes
+            run = run + 1 if suspect else 0
+            count_after[close] = run
+            if run == FALSE_LOCK_FRAMES and close != exit_close:
+                sys.exit("gen_frame_sync: scenario %s: construction ends LOCK at close %d" % (tag, close))
+        if run != FALSE_LOCK_FRAMES:
+            sys.exit("gen_frame_sync: scenario %s: construction does not end LOCK at close %d" % (
+                tag, exit_close))
+        count_after[exit_close] = 0
+        missed = set()
+        if exit_word == "miss_limit":
+            missed = set(range(exit_close - miss_limit + 1, exit_close + 1))
+            if min(missed) < 1:
+                sys.exit("gen_frame_sync: scenario %s: MISS_LIMIT %d misses do not fit" % (tag, miss_limit))
+
+        def build():
+            rng = self.rng
+            sync_word = self.sync_word_draw()
+            frame_len = self.copy_length()
+            place = self.copy_place(frame_len)
+            inversion = rng.getrandbits(1)
+            copy = sync_word ^ (MASK32 if copy_inverted else 0)
+            stream = Stream()
+            ctx = self.fresh_context(sync_word, frame_len)
+            stream.junk(rng, rng.randint(0, 40))
+            for frame in range(frames):
+                close = frame - 2
+                value = copy
+                if close == exit_close and exit_word == "inverted":
+                    value = copy ^ MASK32
+                if close in missed:
+                    value = copy ^ self.error_mask(sync_errs + 1)
+                mask = self.error_mask(CORRUPT_ERRORS) if frame in corrupt else 0
+                self.copy_frame(stream, rng, sync_word, frame_len, inversion, place, value,
+                                sync_error_mask=mask)
+            frame_bits = model.frame_bits(frame_len)
+            first_copy = stream.starts[0] + 32 + place[1] + 31
+            relock_word = stream.starts[exit_close + 3] + 31
+            marks = dict(frame_bits=frame_bits, first_copy=first_copy, inversion=inversion,
+                         relock_word=relock_word, aligned_from=relock_word + 2 * frame_bits,
+                         data_exact=True)
+            if not place[0] or good_closes:
+                marks["check"] = PlantedCheck(
+                    lambda close, index: close in good_closes if close <= exit_close
+                    else true_boundary_plan(stream)(close, index), random.Random(rng.getrandbits(32)))
+            return ctx, stream, marks
+
+        def check(bit_trace, stream, marks):
+            frame_bits, first_copy = marks["frame_bits"], marks["first_copy"]
+            copy_polarity = marks["inversion"] ^ int(copy_inverted)
+            if self.first_leave_scan(bit_trace) != first_copy:
+                return "SCAN not left at the copy of frame 0"
+            if bit_trace[first_copy][3]["polarity"] != copy_polarity:
+                return "polarity after the copy of frame 0"
+            if bit_trace[first_copy + frame_bits][3]["fs_state"] != VERIFY:
+                return "no VERIFY on the copy of frame 1"
+            lock_bit = first_copy + 2 * frame_bits
+            exit_bit = first_copy + (exit_close + 2) * frame_bits
+            problem = self.lock_held(bit_trace, lock_bit, exit_bit - 1)
+            if problem:
+                return "false LOCK: " + problem
+            for close in range(1, exit_close + 1):
+                bit = first_copy + (close + 2) * frame_bits
+                entry = bit_trace[bit]
+                if not entry[2]["frame_close"]:
+                    return "no frame close at the copy of frame %d" % (close + 2)
+                if entry[4] != int(close in good_closes):
+                    return "close %d: check_match %d (the false slot passed its checksum)" % (close, entry[4])
+                if entry[3]["suspect_count"] != count_after[close]:
+                    return "close %d: suspect count %d, section 6 gives %d" % (
+                        close, entry[3]["suspect_count"], count_after[close])
+                want_misses = close - min(missed) + 1 if close in missed else 0
+                if close < exit_close and entry[3]["miss_count"] != want_misses:
+                    return "close %d: miss count %d, want %d" % (close, entry[3]["miss_count"], want_misses)
+            before, out, after = bit_trace[exit_bit - 1][3], bit_trace[exit_bit][2], bit_trace[exit_bit][3]
+            if after["fs_state"] != SCAN or after["miss_count"] != 0 or after["suspect_count"] != 0 \
+                    or after["sync_seen"] != 0:
+                return "exit close: state %s, misses %d, suspect %d" % (
+                    STATE_NAMES[after["fs_state"]], after["miss_count"], after["suspect_count"])
+            if after["polarity"] != before["polarity"]:
+                return "polarity changed at the exit"
+            want_errors = {"hit": 0, "inverted": 0, "miss_limit": sync_errs + 1}[exit_word]
+            if out["sync_errors"] != want_errors or out["frame_confirmed"] != int(exit_word == "hit"):
+                return "exit close: sync_errors %d, confirmed %d" % (out["sync_errors"],
+                                                                     out["frame_confirmed"])
+            if exit_word == "miss_limit" and miss_limit > 1 and before["miss_count"] != miss_limit - 1:
+                return "misses before the exit %d" % before["miss_count"]
+            relock_word = marks["relock_word"]
+            if any(entry[3]["fs_state"] != SCAN for entry in bit_trace[exit_bit:relock_word]):
+                return "SCAN left before the true sync word"
+            after_word = bit_trace[relock_word][3]
+            if after_word["fs_state"] != CHECK or after_word["polarity"] != marks["inversion"]:
+                return "no CHECK in the line polarity on the true sync word"
+            relock = relock_word + 2 * frame_bits
+            if bit_trace[relock - 1][3]["fs_state"] != VERIFY:
+                return "no VERIFY on the true alignment"
+            problem = self.lock_held(bit_trace, relock, len(bit_trace) - 1)
+            if problem:
+                return "true LOCK: " + problem
+            if recovery is not None:
+                limit_frames, reference = recovery
+                if reference == "first_clean":
+                    start = stream.starts[min(frame for frame in range(frames) if frame not in corrupt)]
+                else:
+                    start = first_copy + (exit_close - FALSE_LOCK_FRAMES + 2) * frame_bits + 1
+                if relock - start >= limit_frames * frame_bits:
+                    return "LOCK on the true alignment %d bits after the reference, over %d frames" % (
+                        relock - start, limit_frames)
+            return None
+
+        self.run(tag, build, check)
+
+    def scenario_lock_copy(self, tag, copy_inverted, check_fails, bad_frames):
+        """A true LOCK (entered at the sync word of frame 2) whose frames 2 .. 2 + bad_frames - 1
+        fail their checksum (a data bit sent inverted) or carry a copy of the sync word at a fixed
+        data offset with a good checksum; frame m's payload lies in the slot of LOCK close m - 1.
+        Section 6: neither alone makes a suspect frame, so LOCK holds to the end with a suspect
+        count of 0, and a copy sets sync_seen at its last bit."""
+        frames = 2 + bad_frames + 2
+
+        def build():
+            rng = self.rng
+            sync_word = self.sync_word_draw()
+            frame_len = self.copy_length() if not check_fails else self.short_length()
+            place = self.copy_place(frame_len)
+            inversion = rng.getrandbits(1)
+            stream = Stream()
+            ctx = self.fresh_context(sync_word, frame_len)
+            stream.junk(rng, rng.randint(0, 40))
+            copies = []
+            for frame in range(frames):
+                bad = 2 <= frame < 2 + bad_frames
+                if check_fails:
+                    flip = rng.randrange(16 * frame_len) if bad else None
+                    stream.frame(rng, sync_word, frame_len, inversion, data_flip=flip)
+                else:
+                    value = sync_word ^ (MASK32 if copy_inverted else 0) if bad else None
+                    self.copy_frame(stream, rng, sync_word, frame_len, inversion, place, value)
+                    if bad:
+                        copies.append(stream.starts[frame] + 32 + place[1] + 31)
+            marks = dict(frame_bits=model.frame_bits(frame_len), lock_bit=stream.starts[2] + 31, copies=copies,
+                         data_exact=True)
+            if not check_fails and not place[0]:
+                marks["check"] = PlantedCheck(true_boundary_plan(stream), random.Random(rng.getrandbits(32)))
+            return ctx, stream, marks
+
+        def check(bit_trace, stream, marks):
+            frame_bits, lock_bit = marks["frame_bits"], marks["lock_bit"]
+            if self.first_leave_scan(bit_trace) != lock_bit - 2 * frame_bits:
+                return "SCAN not left at the sync word of frame 0"
+            problem = self.lock_held(bit_trace, lock_bit, len(bit_trace) - 1)
+            if problem:
+                return problem
+            for close in range(1, frames - 2):
+                entry = bit_trace[lock_bit + close * frame_bits]
+                bad = close <= bad_frames
+                if not entry[2]["frame_close"]:
+                    return "no close %d" % close
+                if entry[4] != int(not (check_fails and bad)):
+                    return "close %d: check_match %d" % (close, entry[4])
+                seen_before = bit_trace[lock_bit + close * frame_bits - 1][3]["sync_seen"]
+                if check_fails and seen_before:
+                    return "close %d: the sync word seen off the boundary" % close
+                if not check_fails and bad and not seen_before:
+                    return "close %d: the copy was not seen" % close
+            for copy_end in marks["copies"]:
+                if bit_trace[copy_end][3]["sync_seen"] != 1:
+                    return "sync_seen low after the copy at bit %d" % copy_end
+            if any(entry[3]["suspect_count"] for entry in bit_trace):
+                return "suspect count above 0"
+            return None
+
+        self.run(tag, build, check)
+
+    def scenario_timing_slip(self):
+        """A true LOCK, then one extra bit on the line before frame 4: every later sync word
+        lies one bit after the flywheel boundary. Hand-derived from section 6: close 2 (frame 4)
+        is the first miss, and its slot read frame 3 intact; from close 3 on each slot holds
+        the late word and a shifted frame (checksum failed), a suspect frame. Miss j falls on
+        close j + 1 with suspect count j - 1, so LOCK ends at miss min(MISS_LIMIT,
+        FALSE_LOCK_FRAMES + 1), by MISS_LIMIT or by the false-alignment row."""
+        exit_miss = min(self.miss_limit, FALSE_LOCK_FRAMES + 1)
+        frames = 4 + exit_miss + 4
+
+        def build():
+            rng = self.rng
+            sync_word = self.sync_word_draw()
+            frame_len = self.rng.choice([2, 3, 5, 8]) if self.maxlen >= 8 else self.short_length()
+            inversion = rng.getrandbits(1)
+            stream = Stream()
+            ctx = self.fresh_context(sync_word, frame_len)
+            stream.junk(rng, rng.randint(0, 40))
+            for frame in range(frames):
+                if frame == 4:
+                    stream.junk(rng, 1)
+                stream.frame(rng, sync_word, frame_len, inversion)
+            frame_bits = model.frame_bits(frame_len)
+            lock_bit = stream.starts[2] + 31
+            exit_bit = lock_bit + (1 + exit_miss) * frame_bits
+            # SCAN meets the late word at the bit after the exit; LOCK comes two frames later
+            marks = dict(frame_bits=frame_bits, lock_bit=lock_bit, exit_bit=exit_bit,
+                         relock=stream.starts[exit_miss + 5] + 31,
+                         aligned_from=stream.starts[exit_miss + 5] + 31, data_exact=True)
+            return ctx, stream, marks
+
+        def check(bit_trace, stream, marks):
+            frame_bits, lock_bit, exit_bit = marks["frame_bits"], marks["lock_bit"], marks["exit_bit"]
+            problem = self.lock_held(bit_trace, lock_bit, exit_bit - 1)
+            if problem:
+                return problem
+            for miss in range(1, exit_miss + 1):
+                bit = lock_bit + (1 + miss) * frame_bits
+                entry = bit_trace[bit]
+                want_check = int(miss == 1)
+                if entry[4] != want_check:
+                    return "miss %d: check_match %d" % (miss, entry[4])
+                if miss < exit_miss and (entry[3]["miss_count"] != miss or
+                                         entry[3]["suspect_count"] != max(miss - 1, 0)):
+                    return "miss %d: misses %d, suspect %d" % (miss, entry[3]["miss_count"],
+                                                              entry[3]["suspect_count"])
+            out, after = bit_trace[exit_bit][2], bit_trace[exit_bit][3]
+            if after["fs_state"] != SCAN or after["miss_count"] != 0:
+                return "no SCAN at miss %d" % exit_miss
+            # Both rows end the LOCK at that close when MISS_LIMIT = FALSE_LOCK_FRAMES + 1
+            by_rule = "false_exit" in out["false_kinds"]
+            by_miss_limit = self.miss_limit < FALSE_LOCK_FRAMES + 1
+            if self.miss_limit != FALSE_LOCK_FRAMES + 1 and by_rule == by_miss_limit:
+                return "exit by the wrong row"
+            if bit_trace[exit_bit + 1][3]["fs_state"] != CHECK:
+                return "SCAN did not meet the late sync word at the bit after the exit"
+            relock = marks["relock"]
+            if bit_trace[relock - 1][3]["fs_state"] != VERIFY:
+                return "no VERIFY on the late alignment"
+            return self.lock_held(bit_trace, relock, len(bit_trace) - 1)
+
+        self.run("timing_slip", build, check)
+
+    def scenario_random_false(self, index, total_bits):
+        """Frames of random length carrying a sync-word copy at a fixed offset (plain or
+        inverted, sometimes with errors), random sync errors, inversions, junk and data bit
+        errors, with check_match planted at random at every LOCK close."""
+        rng = self.rng
+        sync_word = self.sync_word_draw()
+        frame_len = rng.choice([length for length in self.lengths() if length <= 4] +
+                               [rng.randint(1, min(self.maxlen, 12))])
+        good_rate = rng.choice([0.1, 0.3, 0.6])
+        tag = "random_false_%d_len_%d" % (index, frame_len)
+
+        def build():
+            stream = Stream()
+            ctx = self.fresh_context(sync_word, frame_len)
+            place = self.copy_place(frame_len)
+            copy = sync_word ^ (MASK32 if rng.random() < 0.3 else 0)
+            inversion = rng.getrandbits(1)
+            while len(stream.bits) < total_bits:
+                draw = rng.random()
+                if draw < 0.05:
+                    stream.junk(rng, rng.randint(1, 2 * 16 * (frame_len + 4)))
+                    continue
+                if draw < 0.08:
+                    inversion ^= 1
+                errors = rng.choice([0, 0, 1, self.sync_errs, self.sync_errs + 1, CORRUPT_ERRORS,
+                                     CORRUPT_ERRORS])
+                copy_draw = rng.random()
+                value = None if copy_draw < 0.15 else copy
+                if value is not None and copy_draw < 0.25:
+                    value ^= self.error_mask(rng.choice([1, self.sync_errs, self.sync_errs + 1, 32]))
+                self.copy_frame(stream, rng, sync_word, frame_len, inversion, place, value,
+                                sync_error_mask=self.error_mask(errors))
+            for _ in range(len(stream.bits) // 300):
+                position = rng.randrange(len(stream.bits))
+                stream.bits[position] ^= 1
+            check_rng = random.Random(rng.getrandbits(32))
+            marks = {"data_exact": False, "aligned_words": False,
+                     "check": PlantedCheck(lambda close, bit_index: check_rng.random() < good_rate,
+                                           random.Random(rng.getrandbits(32)))}
+            return ctx, stream, marks
+
+        def check(bit_trace, stream, marks):
+            return None
+
+        self.run(tag, build, check, idle_rate=0.1)
+
+    def scenario_lock_boundaries(self):
+        """Single steps at a LOCK boundary for every suspect count, sync_seen, check_match, miss
+        count (0 and MISS_LIMIT - 1) and word at the boundary (a hit and an inverted hit with
+        SYNC_ERRS errors, a miss with SYNC_ERRS + 1): the order of the rows of section 6."""
+        rng, sync_errs = self.rng, self.sync_errs
+        self.lines.append("T lock_boundaries")
+        self.scenarios += 1
+        for count in range(FALSE_LOCK_FRAMES):
+            for seen in (0, 1):
+                for check_match in (0, 1):
+                    for misses in sorted({0, self.miss_limit - 1}):
+                        for word in ("hit", "inverted", "miss"):
+                            sync_word = self.sync_word_draw()
+                            frame_len = rng.choice(self.lengths())
+                            target = sync_word ^ self.error_mask(sync_errs + int(word == "miss"))
+                            if word == "inverted":
+                                target ^= MASK32
+                            polarity = rng.getrandbits(1)
+                            ctx = dict(fs_state=LOCK, shift_reg=(target >> 1) | (rng.getrandbits(1) << 31),
+                                       polarity=polarity, bit_count=model.frame_bits(frame_len) - 1,
+                                       miss_count=misses, sync_word=sync_word, frame_len=frame_len,
+                                       sync_seen=seen, suspect_count=count)
+                            self.lines.append(self.load_text(ctx))
+                            decision = (target & 1) ^ polarity
+                            out, _ = self.step(ctx, 1, decision, check_match)
+                            self.emit_trace([(1, decision, out, None, check_match)])
+
     def scenario_random_contexts(self, count):
         """Single steps from random legal contexts: every state near a boundary and at word
         ends, both bit_valid values."""
@@ -503,12 +1033,17 @@ class Generator:
                 shift = ((target >> 1) | (rng.getrandbits(1) << 31)) & MASK32
             ctx = dict(fs_state=state, shift_reg=shift, polarity=rng.getrandbits(1), bit_count=bit_count,
                        miss_count=miss_count, sync_word=sync_word, frame_len=frame_len)
-            self.lines.append("L %d %08x %d %d %d %08x %d" % (
-                state, shift, ctx["polarity"], bit_count, miss_count, sync_word, frame_len))
+            # False-alignment fields: any legal value in LOCK, 0 elsewhere (section 4.4)
+            in_lock = state == LOCK
+            ctx["sync_seen"] = rng.getrandbits(1) if in_lock else 0
+            ctx["suspect_count"] = rng.choice([0, 1, 2, FALSE_LOCK_FRAMES - 1, FALSE_LOCK_FRAMES - 1]) \
+                if in_lock else 0
+            self.lines.append(self.load_text(ctx))
             valid = int(rng.random() < 0.85)
             decision = rng.getrandbits(1)
-            out, _ = self.step(ctx, valid, decision)
-            self.emit_trace([(valid, decision, out, None)])
+            check_match = rng.getrandbits(1)
+            out, _ = self.step(ctx, valid, decision, check_match)
+            self.emit_trace([(valid, decision, out, None, check_match)])
 
 
 def main():
@@ -538,6 +1073,32 @@ def main():
         gen.scenario_random_stream(index, 12000)
     gen.scenario_random_contexts(3000)
 
+    # False alignment (section 6): LOCK on a payload copy of the sync word
+    gen.scenario_false_lock("false_lock_true_word_late", corrupt={0, 1, 2}, exit_close=4, recovery=(7, "slot"))
+    gen.scenario_false_lock("false_lock_candidate", corrupt={0}, exit_close=4, recovery=(9, "first_clean"))
+    gen.scenario_false_lock("false_lock_unseen_slots", corrupt=set(range(5)), exit_close=6,
+                            recovery=(7, "slot"))
+    gen.scenario_false_lock("false_lock_inverted_copy", corrupt={0, 1, 2}, exit_close=4, copy_inverted=True,
+                            recovery=(7, "slot"))
+    gen.scenario_false_lock("false_lock_reset_unseen", corrupt={0, 1, 2, 5}, exit_close=7)
+    gen.scenario_false_lock("false_lock_reset_good_4", corrupt={0, 1, 2}, exit_close=8, good_closes=(4,))
+    gen.scenario_false_lock("false_lock_reset_good_2", corrupt={0, 1, 2}, exit_close=6, good_closes=(2,))
+    gen.scenario_false_lock("false_exit_inverted_hit", corrupt={0, 1, 2}, exit_close=4, exit_word="inverted")
+    gen.scenario_false_lock("false_exit_inverted_hit_inverted_copy", corrupt={0, 1, 2}, exit_close=4,
+                            copy_inverted=True, exit_word="inverted")
+    miss_exit = max(FALSE_LOCK_FRAMES, miss_limit)
+    gen.scenario_false_lock("false_exit_miss_limit", corrupt=set(range(miss_exit - 1)), exit_close=miss_exit,
+                            exit_word="miss_limit")
+    for number in range(2):
+        gen.scenario_lock_copy("lock_checksum_failures_%d" % number, False, True, FALSE_LOCK_FRAMES + 2)
+    for copy_inverted in (False, True):
+        gen.scenario_lock_copy("lock_copy_good_checksum_%s" % ("inverted" if copy_inverted else "plain"),
+                               copy_inverted, False, FALSE_LOCK_FRAMES + 2)
+    gen.scenario_timing_slip()
+    gen.scenario_lock_boundaries()
+    for index in range(6):
+        gen.scenario_random_false(index, 5000)
+
     # With MISS_LIMIT 1 every miss in LOCK ends it, so there is no plain miss.
     wanted = [name for name in gen.boundaries if not (name == "lock_miss" and miss_limit == 1)]
     missed = [name for name in wanted if gen.boundaries[name] == 0]
@@ -545,12 +1106,20 @@ def main():
         sys.exit("gen_frame_sync: no frame boundary of kind %s" % ", ".join(missed))
     if min(gen.closes.values()) == 0:
         sys.exit("gen_frame_sync: frame closes not of both kinds (%r)" % gen.closes)
+    # A suspect frame at the MISS_LIMIT exit: the timing slip plants it when 1 < MISS_LIMIT <=
+    # FALSE_LOCK_FRAMES; at other values it is counted, not required.
+    optional = set() if 1 < miss_limit <= FALSE_LOCK_FRAMES else {"suspect_at_miss_limit"}
+    missed = [name for name, count in gen.false_kinds.items() if count == 0 and name not in optional]
+    if missed:
+        sys.exit("gen_frame_sync: no false-alignment boundary of kind %s" % ", ".join(missed))
     with open(sys.argv[1], "w") as handle:
         handle.write("\n".join(gen.lines) + "\nE\n")
     print("gen_frame_sync: %d scenarios, %d steps, MAXLEN=%d SYNC_ERRS=%d MISS_LIMIT=%d, boundaries %s, "
-          "closes %s" % (gen.scenarios, gen.steps, maxlen, sync_errs, miss_limit,
-                         " ".join("%s=%d" % item for item in sorted(gen.boundaries.items())),
-                         " ".join("%s=%d" % item for item in sorted(gen.closes.items()))))
+          "closes %s, false alignment %s" % (
+              gen.scenarios, gen.steps, maxlen, sync_errs, miss_limit,
+              " ".join("%s=%d" % item for item in sorted(gen.boundaries.items())),
+              " ".join("%s=%d" % item for item in sorted(gen.closes.items())),
+              " ".join("%s=%d" % item for item in sorted(gen.false_kinds.items()))))
 
 
 if __name__ == "__main__":

@@ -1,7 +1,8 @@
 // Unit test of usher_frame_sync: replays generated bit streams with the channel context
 // held in the bench (fed back from the unit's _next outputs, as the frame context
-// partition does) and compares every output, frame boundary, sync error count and frame
-// close included, with the receiver model's step.
+// partition does), drives check_match from the vectors, and compares every output (frame
+// boundary, sync error count, frame close and the false-alignment fields included) with
+// the receiver model's step.
 `timescale 1ns / 1ps
 
 module tb_frame_sync;
@@ -13,10 +14,7 @@ module tb_frame_sync;
   localparam BENCH_NAME = "tb_frame_sync";
   localparam STEP_TAG = "B";
   localparam TITLE_KIND = "scenario";
-  localparam SYNC_W = 32;
-  localparam WORD_W = 16;
-  localparam MISS_W = 4;
-  localparam SYNC_ERR_W = 6;
+  `include "usher_defs.vh"
   localparam WORD_IDX_W = (MAXLEN > 1) ? $clog2(MAXLEN) : 1;
   localparam LEN_W = WORD_IDX_W + 1;
   localparam FRAME_CNT_W = $clog2(16 * (MAXLEN + 4) + 1);
@@ -33,11 +31,16 @@ module tb_frame_sync;
   reg polarity;
   reg [FRAME_CNT_W-1:0] bit_count;
   reg [MISS_W-1:0] miss_count;
+  reg sync_seen;
+  reg [SUSPECT_W-1:0] suspect_count;
+  reg check_match;
   wire [1:0] fs_state_next;
   wire [SYNC_W-1:0] shift_reg_next;
   wire polarity_next;
   wire [FRAME_CNT_W-1:0] bit_count_next;
   wire [MISS_W-1:0] miss_count_next;
+  wire sync_seen_next;
+  wire [SUSPECT_W-1:0] suspect_count_next;
   wire word_valid;
   wire [LEN_W-1:0] word_index;
   wire [WORD_W-1:0] word_data;
@@ -58,32 +61,37 @@ module tb_frame_sync;
       .SYNC_ERRS (SYNC_ERRS),
       .MISS_LIMIT(MISS_LIMIT)
   ) dut (
-      .bit_valid      (bit_valid),
-      .bit_decision   (bit_decision),
-      .sync_word      (sync_word),
-      .frame_len      (frame_len),
-      .fs_state       (fs_state),
-      .shift_reg      (shift_reg),
-      .polarity       (polarity),
-      .bit_count      (bit_count),
-      .miss_count     (miss_count),
-      .fs_state_next  (fs_state_next),
-      .shift_reg_next (shift_reg_next),
-      .polarity_next  (polarity_next),
-      .bit_count_next (bit_count_next),
-      .miss_count_next(miss_count_next),
-      .word_valid     (word_valid),
-      .word_index     (word_index),
-      .word_data      (word_data),
-      .word_first     (word_first),
-      .word_is_data   (word_is_data),
-      .word_is_sum2   (word_is_sum2),
-      .word_is_sum1   (word_is_sum1),
-      .lock_next      (lock_next),
-      .frame_boundary (frame_boundary),
-      .sync_errors    (sync_errors),
-      .frame_close    (frame_close),
-      .frame_confirmed(frame_confirmed)
+      .bit_valid         (bit_valid),
+      .bit_decision      (bit_decision),
+      .sync_word         (sync_word),
+      .frame_len         (frame_len),
+      .fs_state          (fs_state),
+      .shift_reg         (shift_reg),
+      .polarity          (polarity),
+      .bit_count         (bit_count),
+      .miss_count        (miss_count),
+      .sync_seen         (sync_seen),
+      .suspect_count     (suspect_count),
+      .check_match       (check_match),
+      .fs_state_next     (fs_state_next),
+      .shift_reg_next    (shift_reg_next),
+      .polarity_next     (polarity_next),
+      .bit_count_next    (bit_count_next),
+      .miss_count_next   (miss_count_next),
+      .sync_seen_next    (sync_seen_next),
+      .suspect_count_next(suspect_count_next),
+      .word_valid        (word_valid),
+      .word_index        (word_index),
+      .word_data         (word_data),
+      .word_first        (word_first),
+      .word_is_data      (word_is_data),
+      .word_is_sum2      (word_is_sum2),
+      .word_is_sum1      (word_is_sum1),
+      .lock_next         (lock_next),
+      .frame_boundary    (frame_boundary),
+      .sync_errors       (sync_errors),
+      .frame_close       (frame_close),
+      .frame_confirmed   (frame_confirmed)
   );
 
   integer error_count;
@@ -91,51 +99,58 @@ module tb_frame_sync;
   integer lock_steps;
   integer boundary_count;
   integer close_count;
+  integer suspect_closes;
 
   `include "tb_report.svh"
   `include "tb_stream.svh"
 
   // L: the channel context held in the bench, the sync word and the frame length
   task automatic load_line;
-    integer load_state, load_polarity, load_count, load_miss, load_len;
+    integer load_state, load_polarity, load_count, load_miss, load_len, load_seen, load_suspect;
     reg [31:0] load_shift, load_sync;
     begin
       if ($fscanf(
               vector_file,
-              "%d %h %d %d %d %h %d",
+              "%d %h %d %d %d %h %d %d %d",
               load_state,
               load_shift,
               load_polarity,
               load_count,
               load_miss,
               load_sync,
-              load_len
-          ) != 7)
+              load_len,
+              load_seen,
+              load_suspect
+          ) != 9)
         fatal_failure($sformatf("unparsed load line after step %0d", step_count));
-      fs_state   = load_state;
-      shift_reg  = load_shift;
-      polarity   = load_polarity;
-      bit_count  = load_count;
+      fs_state = load_state;
+      shift_reg = load_shift;
+      polarity = load_polarity;
+      bit_count = load_count;
       miss_count = load_miss;
-      sync_word  = load_sync;
-      frame_len  = load_len;
+      sync_word = load_sync;
+      frame_len = load_len;
+      sync_seen = load_seen;
+      suspect_count = load_suspect;
     end
   endtask
 
-  // B: one bit step against the model's step
+  // B: one bit step against the model's step; check_match is the Fletcher context of the
+  // slot, an input that the vectors plant
   task automatic step_line;
-    integer in_valid, in_decision;
+    integer in_valid, in_decision, in_check;
     integer exp_state, exp_polarity, exp_count, exp_miss, exp_word_valid, exp_index, exp_first;
     integer exp_is_data, exp_is_sum2, exp_is_sum1, exp_lock, exp_boundary, exp_sync_errors;
-    integer exp_close, exp_confirmed;
+    integer exp_close, exp_confirmed, exp_seen, exp_suspect;
     reg [31:0] exp_shift;
     reg [15:0] exp_data;
     begin
       if ($fscanf(
               vector_file,
-              "%d %d %d %h %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %h %d %d %d %d %d %h %d %d %d %d %d %d %d %d %d %d %d",
               in_valid,
               in_decision,
+              in_check,
               exp_state,
               exp_shift,
               exp_polarity,
@@ -152,12 +167,15 @@ module tb_frame_sync;
               exp_boundary,
               exp_sync_errors,
               exp_close,
-              exp_confirmed
-          ) != 19)
+              exp_confirmed,
+              exp_seen,
+              exp_suspect
+          ) != 22)
         fatal_failure($sformatf("unparsed step line after step %0d", step_count));
       @(negedge clk);
       bit_valid = in_valid;
       bit_decision = in_decision;
+      check_match = in_check;
       #1;
       step_count = step_count + 1;
       if (fs_state_next !== exp_state[1:0]) report_step("fs_state_next", fs_state_next, exp_state);
@@ -168,6 +186,9 @@ module tb_frame_sync;
         report_step("bit_count_next", bit_count_next, exp_count);
       if (miss_count_next !== exp_miss[MISS_W-1:0])
         report_step("miss_count_next", miss_count_next, exp_miss);
+      if (sync_seen_next !== exp_seen[0]) report_step("sync_seen_next", sync_seen_next, exp_seen);
+      if (suspect_count_next !== exp_suspect[SUSPECT_W-1:0])
+        report_step("suspect_count_next", suspect_count_next, exp_suspect);
       if (lock_next !== exp_lock[0]) report_step("lock_next", lock_next, exp_lock);
       if (word_valid !== exp_word_valid[0]) report_step("word_valid", word_valid, exp_word_valid);
       if (frame_boundary !== exp_boundary[0])
@@ -182,6 +203,8 @@ module tb_frame_sync;
       // frame_confirmed is meaningful only with frame_close (specification section 10)
       if (exp_close != 0) begin
         close_count = close_count + 1;
+        // a suspect frame (section 6, False alignment): from the context and the input only
+        if (!check_match && sync_seen) suspect_closes = suspect_closes + 1;
         if (frame_confirmed !== exp_confirmed[0])
           report_step("frame_confirmed", frame_confirmed, exp_confirmed);
       end
@@ -198,11 +221,13 @@ module tb_frame_sync;
       if (exp_lock != 0) lock_steps = lock_steps + 1;
       // Context held in the bench: the unit's outputs when they agree with the model,
       // the model's values otherwise, so that one slip is reported once.
-      fs_state   = exp_state;
-      shift_reg  = exp_shift;
-      polarity   = exp_polarity;
-      bit_count  = exp_count;
+      fs_state = exp_state;
+      shift_reg = exp_shift;
+      polarity = exp_polarity;
+      bit_count = exp_count;
       miss_count = exp_miss;
+      sync_seen = exp_seen;
+      suspect_count = exp_suspect;
     end
   endtask
 
@@ -212,18 +237,20 @@ module tb_frame_sync;
     lock_steps = 0;
     boundary_count = 0;
     close_count = 0;
+    suspect_closes = 0;
     bit_valid = 1'b0;
     bit_decision = 1'b0;
+    check_match = 1'b0;
     replay_stream();
     if (step_count < 1000 || word_count < 100 || lock_steps < 100 || boundary_count < 100
-        || close_count < 50) begin
+        || close_count < 50 || suspect_closes < 4 * FALSE_LOCK_FRAMES) begin
       error_count = error_count + 1;
       $display(
-          "FAIL tb_frame_sync: too little exercised (%0d steps, %0d words, %0d in LOCK, %0d boundaries, %0d closes)",
-          step_count, word_count, lock_steps, boundary_count, close_count);
+          "FAIL tb_frame_sync: too little exercised (%0d steps, %0d words, %0d in LOCK, %0d boundaries, %0d closes, %0d suspect)",
+          step_count, word_count, lock_steps, boundary_count, close_count, suspect_closes);
     end
     finish_test($sformatf(
-                "MAXLEN=%0d SYNC_ERRS=%0d MISS_LIMIT=%0d (%0d scenarios, %0d steps, %0d words, %0d boundaries, %0d closes)",
+                "MAXLEN=%0d SYNC_ERRS=%0d MISS_LIMIT=%0d (%0d scenarios, %0d steps, %0d words, %0d boundaries, %0d closes, %0d suspect)",
                 MAXLEN,
                 SYNC_ERRS,
                 MISS_LIMIT,
@@ -231,7 +258,8 @@ module tb_frame_sync;
                 step_count,
                 word_count,
                 boundary_count,
-                close_count
+                close_count,
+                suspect_closes
                 ));
   end
 
