@@ -7,9 +7,10 @@ specification (Datapath arithmetic; Loop settings and stability) as acceptance t
 through the whole block: the stimulus goes through the top-level testbench (tb_top and its
 bus-functional models) into ``usher_demod``, and a probe bound into ``usher_demod`` traces
 every strobe. The figures are measured by ``make test`` (tests ``loop_*``, registered in
-``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Three model loop checks
+``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Four model loop checks
 (``model_loop_*``, same file) run the receiver model alone on many noise seeds, for the
-statistics that an RTL run cannot afford.
+statistics that an RTL run cannot afford; one of them, on the lines of two use-case
+scenarios, measures the false-alignment rule of frame sync.
 
 .. contents::
    :local:
@@ -194,6 +195,41 @@ model_loop_ber
    64 kbit/s, +-200 Hz, 4 seeds each, 20,000 bits, at 6, 7 and 8 dB: BER after the budget
    against Q(sqrt(2 Eb/N0)); fails beyond 1 dB (the requirement), reports the
    implementation loss against the 0.5 dB design goal (``FIGURE model_ber_64k``).
+model_loop_false_lock
+   The false-alignment rule (specification, Frame synchronization: False alignment and
+   Recovery). The check derives every LOCK boundary's next state and suspect count again
+   from the state table and fails on a difference from the model; it places every boundary
+   against the line truth: the true boundary, the payload copy or another bit.
+
+   * True alignments: the lines of use case 1 (``top_acceptance``, seed
+     acceptance-mixed-12dB) and of the BER use case (``usecase_ber_64k``, seeds ber-64k-6dB,
+     ber-64k-7dB and ber-64k-8dB), each channel's samples made as the stimulus writer makes
+     them, so the figures belong to the runs of top_acceptance and ber_64k. It counts LOCK
+     exits by the false-alignment row apart from MISS_LIMIT exits, suspect frames, the
+     longest run of suspect frames and the closest off-boundary window in LOCK (fewest bit
+     errors against the sync word in either polarity); it fails on an exit by the rule on a
+     true boundary (``FIGURE model_false_lock_true``, and ``model_false_lock_true_channel``
+     per channel). The study link of model_loop_ber carries no frames, so it has nothing to
+     measure here.
+   * Payload copy: 64 kbit/s, N = 3, sync word 1ACFFC1D copied at payload bit X = 4 .. 15
+     (X cycles over the links), the other payload bits random, 16 dB with the noise at
+     400 LSB, +-200 Hz alternating, random carrier and timing phase, 48 links of 3,000 bits
+     per variant from seed false-lock-copy-64k. Variants: ``random_lead`` (random lead bits,
+     as the transmitter draws them), ``frame_tail`` (the lead bits are the tail of a frame,
+     as if the line ran before the enable) and ``early_errors`` (random lead bits; the true
+     sync words of the first six frames carry bit errors at bits 1, 11 and 21, bit 31 first
+     on the line, so SCAN cannot take them). For a link that locks on the copy, the
+     recovery runs from the start of the false candidate's first slot that saw the true
+     sync word with at most SYNC_ERRS errors to the LOCK on the true boundary, against 7
+     frames (784 bit periods) from a LOCK slot and 9 frames (1,008) from a CHECK or VERIFY
+     slot. On the clean variants, the LOCK on the true boundary must come within 256 bit
+     periods + 3 frames + 7 frames (1,376) of enable; early_errors holds the true word back
+     for six frames, so there the figure is printed, not checked. It fails on a recovery
+     over its bound or not measured, a link that never reaches LOCK on the true boundary, an
+     early_errors link whose first LOCK is not on the copy, an exit by the rule on the true
+     boundary (the copy passes in every true slot, whose checksum holds) and a frame marked
+     good on the copy (``FIGURE model_false_lock_copy`` per variant,
+     ``model_false_lock_copy_link`` per link).
 
 ``python3 tests/model/loop_study.py study`` (not in ``make test``) runs the whole table:
 the linear model at both band edges, acquisition, long runs and a level sweep down to
@@ -252,6 +288,21 @@ model_loop_ber              PASS    64 kbit/s, 157,952 bits per point: 6 dB BER 
                                     2.39e-3), 7 dB 1.13e-3 (7.73e-4), 8 dB 3.29e-4 (1.91e-4):
                                     implementation loss 0.41, 0.32 and 0.36 dB (limit 1 dB, design
                                     goal 0.5 dB); carrier lock drops 21, 2 and 0
+model_loop_false_lock       PASS    true alignments: use case 1, 8 channels, 173 frames in LOCK; BER
+                                    use case at 6, 7 and 8 dB, 335, 336 and 335 frames, of which
+                                    293, 165 and 52 failed Fletcher-32. No off-boundary match, so no
+                                    suspect frame (longest run 0 of 4) and no exit by the rule
+                                    (limit 0); no MISS_LIMIT exit either; closest off-boundary
+                                    window 3 errors at 6 dB, 4 at 7 dB, 8 dB and in use case 1
+                                    (SYNC_ERRS 2). Payload copy, 48 links per variant:
+                                    random_lead: no LOCK on the copy, LOCK on the true boundary
+                                    within 405.6 bit periods; frame_tail: 20 LOCKs on the copy, each
+                                    caught in CHECK and ended by the rule, recovery 960.7 .. 972.4
+                                    (bound 1,008), true LOCK within 1,103.5 (limit 1,376);
+                                    early_errors: 48 of 48 on the copy first, recovery from a LOCK
+                                    slot 737.0 .. 748.0 (bound 784), true LOCK 1,375.7 .. 1,483.7
+                                    (not checked). No exit from a true boundary, no frame marked
+                                    good on a copy
 ==========================  ======  ===================================================================
 
 The BER of the RTL at 6, 7 and 8 dB is measured by ber_64k (doc/verification_usecases.rst):
@@ -280,6 +331,15 @@ Known issues and weaknesses found by these tests:
   runs above did not show it.
 * The settle bands (50 Hz, 30 degrees, 1/8 bit, 16-bit window) were chosen after the
   first runs had been seen; the 256-bit limit is the requirement's.
+
+* model_loop_false_lock, random_lead: with random lead bits the first true sync word
+  precedes every copy on the line, and at 16 dB the decisions are right within the first
+  few tens of bits, so SCAN meets the true word first on every link; a LOCK on the copy
+  needs the line to run before the enable (frame_tail) or the first true words to be
+  missed (early_errors). The 6 dB frames on true alignments show no off-boundary match in
+  335 frames (the specification estimates 1.4e-4 per 32-word slot), so the margin of the
+  rule there is shown by the closest window (3 errors, one above SYNC_ERRS) and not by a
+  count.
 
 Not run: a 1 kbit/s level sweep through the RTL (run time), any loop test in Icarus (no
 ``bind``, run time), loop figures at other Eb/N0 than 12 dB through the RTL other than

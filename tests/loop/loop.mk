@@ -45,13 +45,18 @@ $(foreach name,$(LOOP_NAMES),$(eval $(call LOOP_TEST,$(name))))
 
 # Model loop checks: the receiver model alone on the study script's NumPy link, many noise
 # seeds (tests/model/loop_study.py): 1 kbit/s acquisition at +-200 Hz over 20 seeds, AGC
-# steps per 1,000 bits at 1, 8 and 64 kbit/s, BER at 64 kbit/s against theory.
-MODEL_LOOP_NAMES := acquisition_1k agc_steps ber
+# steps per 1,000 bits at 1, 8 and 64 kbit/s, BER at 64 kbit/s against theory; and the
+# false-alignment rule of frame sync on the lines of use case 1 and the BER use case (made
+# from their scenarios, so the check also depends on those and on the transmitter) and on
+# links with the sync word copied into the payload.
+MODEL_LOOP_NAMES := acquisition_1k agc_steps ber false_lock
 MODEL_LOOP_SOURCES := $(addprefix $(ROOT)/tests/model/,usher_model.py loop_study.py)
+MODEL_LOOP_INPUTS_false_lock := $(addprefix $(ROOT)/tests/model/,usher_tx.py usher_stim.py) \
+	$(addprefix $(ROOT)/tests/cases/,top_acceptance.json usecase_ber_64k.json)
 
 define MODEL_LOOP_TEST
 TESTS += model_loop_$(1)
-$$(RESULTS)/model_loop_$(1).status: $$(MODEL_LOOP_SOURCES)
+$$(RESULTS)/model_loop_$(1).status: $$(MODEL_LOOP_SOURCES) $$(MODEL_LOOP_INPUTS_$(1))
 	@mkdir -p $$(LOOP_BUILD)
 	@$$(RUN_TEST) model_loop_$(1) $$(PYTHON) $$(ROOT)/tests/model/loop_study.py $(1) --jobs 2 \
 		--report $$(LOOP_BUILD)/model_loop_$(1).txt

@@ -1,11 +1,10 @@
-# Loop settings study and model loop checks: acquisition, cycle slips, AGC steps and BER of
-# the loop settings table (specification, Loop settings and stability) with the receiver
-# model on a NumPy BPSK link. Run: python3 tests/model/loop_study.py MODE [--quick]
-# [--jobs N] [--report FILE] [--rate R] [--bits N] [--row RATE:SHIFTS] [--set NAME=VALUE]; MODE:
-# study, acquisition_1k, acquisition (at --rate), agc_steps, ber, level_sweep. --row, --set try
-# another table row or model constant (a study of an alternative, never the
-# specification's figures). Prints FIGURE lines, then PASS or FAIL; exits non-zero on FAIL.
+# Loop settings study and model loop checks on NumPy BPSK links with the receiver model: the
+# loop settings table (specification, Loop settings and stability) and the false-alignment rule
+# of frame sync. MODE: study, acquisition_1k, acquisition (at --rate), agc_steps, ber, level_sweep,
+# false_lock; --row and --set run an alternative table row or model constant, never the
+# specification's figures. Prints FIGURE lines, then PASS or FAIL; exits non-zero on FAIL.
 import argparse
+import json
 import math
 import multiprocessing
 import os
@@ -15,6 +14,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import usher_model as model  # noqa: E402
+import usher_stim  # noqa: E402
+import usher_tx  # noqa: E402
 
 SAMPLE_RATE = 5.0e6
 CARRIER_HZ = 1.0e6
@@ -415,8 +416,387 @@ def mode_study(pool, args, report):
                 report.fail("%s %d bit/s: carrier settled after %s bit periods" % (label, bit_rate, fmt(carrier)))
 
 
+# ---------------------------------------------------------------- false alignment
+# Specification, Frame synchronization: False alignment and Recovery. The receiver model runs
+# the rule; the analysis below derives every LOCK boundary's outcome again from the state table
+# and classifies each boundary against the line truth (true boundary, the payload copy, other).
+FALSE_LOCK_FRAMES = 4                 # consecutive suspect frames that end a LOCK
+RECOVERY_FRAMES = 7                   # from the start of the first LOCK slot that saw the true word
+RECOVERY_FRAMES_CANDIDATE = 9         # from a false candidate still in CHECK or VERIFY then
+ACQUISITION_FRAMES = 3                # requirements, use case 2: 256 bit periods plus three frames
+CASES_DIR = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "cases")
+ACCEPTANCE_CASE = "top_acceptance.json"     # use case 1 acceptance scenario
+BER_CASE = "usecase_ber_64k.json"           # BER use case scenario, one seed per Eb/N0 point
+COPY_SEED = ("false-lock-copy-64k", 641600)
+COPY_RATE = 64000
+COPY_WORDS = 3
+COPY_SYNC = 0x1ACFFC1D
+COPY_EBN0_DB = 16.0
+COPY_SIGMA_LSB = 400.0                # carrier 571 LSB at 16 dB: the ADC clips beyond 3.7 sigma only
+COPY_OFFSETS = tuple(range(4, 16))    # copy starts X bits after the first payload bit
+COPY_LINKS = 48
+COPY_BITS = 3000
+EARLY_ERROR_FRAMES = 6                # variant: the first six true sync words carry 3 errors
+EARLY_ERROR_MASK = (1 << 1) | (1 << 11) | (1 << 21)   # bits 1, 11, 21 (bit 31 first on the line)
+COPY_VARIANTS = ("random_lead", "frame_tail", "early_errors")
+
+
+class FrameSyncRecorder(model.ChannelModel):
+    """The receiver model with the frame-sync context of every bit before it, and its state,
+    shift register and suspect count after it."""
+
+    def __init__(self, settings, **params):
+        super().__init__(settings, **params)
+        self.bit_log = []
+
+    def _bit_and_frame(self, decision, index):
+        ctx = self.context
+        before = (ctx["fs_state"], ctx["bit_count"], ctx["miss_count"], ctx["sync_seen"], ctx["suspect_count"],
+                  ctx["check_match"])
+        super()._bit_and_frame(decision, index)
+        self.bit_log.append((index,) + before + (ctx["fs_state"], ctx["shift_reg"], ctx["suspect_count"]))
+
+
+def sync_errors(shift_reg, sync_word):
+    return bin((shift_reg ^ sync_word) & model.SYNC_MASK).count("1")
+
+
+def frame_sync_analysis(log, sync_word, frame_len, line_bit, true_end, copy_end=None):
+    """LOCK episodes and boundary counts of one channel. line_bit(sample index) is the line bit
+    index decided at a boundary sample; true_end (copy_end) the line index of the last bit of
+    one true sync word (of one payload copy). Each LOCK boundary's next state is derived again
+    from the specification's state table; a difference is returned in 'mismatches'."""
+    length = model.frame_bits(frame_len)
+    errs_limit = model.DEFAULTS["sync_errs"]
+    miss_limit = model.DEFAULTS["miss_limit"]
+
+    def alignment(index):
+        bit = int(line_bit(index))
+        if (bit - true_end) % length == 0:
+            return "true"
+        if copy_end is not None and (bit - copy_end) % length == 0:
+            return "copy"
+        return "other"
+
+    episodes, mismatches = [], []
+    candidate, episode, run, closest = None, None, 0, model.SYNC_W
+    for position, entry in enumerate(log):
+        index, state, count, misses, seen, suspects, check_match, state_next, shift, suspects_next = entry
+        if state == model.FS_SCAN and state_next == model.FS_CHECK:
+            candidate = position
+        if state == model.FS_LOCK and count + 1 != length:
+            errs = sync_errors(shift, sync_word)
+            closest = min(closest, errs, model.SYNC_W - errs)
+        if state == model.FS_SCAN or count + 1 != length:
+            continue
+        if state == model.FS_VERIFY and state_next == model.FS_LOCK:
+            episode = dict(candidate=candidate, enter=position, alignment=alignment(index), boundaries=[],
+                           exit=None, cause=None)
+            episodes.append(episode)
+            run = 0
+        if state != model.FS_LOCK:
+            continue
+        errs = sync_errors(shift, sync_word)
+        suspect = int(not check_match and bool(seen))
+        run = run + 1 if suspect else 0
+        if suspect and suspects + 1 == FALSE_LOCK_FRAMES:
+            expected, cause = model.FS_SCAN, "false_lock"
+        elif errs <= errs_limit or errs >= model.SYNC_W - errs_limit or misses + 1 < miss_limit:
+            expected, cause = model.FS_LOCK, None
+        else:
+            expected, cause = model.FS_SCAN, "miss_limit"
+        expected_count = run if expected == model.FS_LOCK else 0
+        if state_next != expected or suspects_next != expected_count or (suspect and suspects + 1 != run):
+            mismatches.append("sample %d: LOCK boundary to %s with suspect count %d, the state table gives %s "
+                              "and %d" % (index, model.FS_NAMES[state_next], suspects_next,
+                                          model.FS_NAMES[expected], expected_count))
+        episode["boundaries"].append(dict(index=index, alignment=alignment(index), check_fail=int(not check_match),
+                                          seen=int(bool(seen)), suspect=suspect, run=run,
+                                          good=int(bool(check_match) and errs <= errs_limit)))
+        if state_next == model.FS_SCAN:
+            episode.update(exit=position, cause=cause, exit_alignment=alignment(index))
+            episode = None
+    return dict(episodes=episodes, mismatches=mismatches, closest=closest)
+
+
+def lock_summary(analysis):
+    """Counts over every LOCK boundary (by its alignment) and every exit (by cause and alignment)."""
+    out = dict(lock_entries=0, true_entries=0, frames=0, true_frames=0, checksum_failures=0, off_boundary=0,
+               suspect_frames=0, longest_suspect_run=0, false_lock_exits=0, true_false_lock_exits=0,
+               miss_limit_exits=0, true_miss_limit_exits=0, other_frames=0, true_suspect_frames=0,
+               true_longest_suspect_run=0, closest_off_boundary_errs=analysis["closest"])
+    for episode in analysis["episodes"]:
+        out["lock_entries"] += 1
+        out["true_entries"] += episode["alignment"] == "true"
+        for boundary in episode["boundaries"]:
+            out["frames"] += 1
+            out["true_frames"] += boundary["alignment"] == "true"
+            out["other_frames"] += boundary["alignment"] != "true"
+            out["checksum_failures"] += boundary["check_fail"]
+            out["off_boundary"] += boundary["seen"]
+            out["suspect_frames"] += boundary["suspect"]
+            out["longest_suspect_run"] = max(out["longest_suspect_run"], boundary["run"])
+            if boundary["alignment"] == "true":
+                out["true_suspect_frames"] += boundary["suspect"]
+                out["true_longest_suspect_run"] = max(out["true_longest_suspect_run"], boundary["run"])
+        if episode["cause"]:
+            on_true = episode["exit_alignment"] == "true"
+            out[episode["cause"] + "_exits"] += 1
+            out["true_" + episode["cause"] + "_exits"] += on_true
+    return out
+
+
+def case_scenario(name, ebn0_db=None):
+    """A scenario of tests/cases as its stimulus writer sees it; for the BER case the point's
+    seed and Eb/N0."""
+    with open(os.path.join(CASES_DIR, name)) as handle:
+        scenario = json.load(handle)
+    if ebn0_db is not None:
+        point = [p for p in scenario["points"] if float(p["ebn0_db"]) == ebn0_db][0]
+        scenario["seed"] = point["seed"]
+        scenario["defaults"]["ebn0_db"] = ebn0_db
+    return scenario
+
+
+def tx_line_bit(chan, frames):
+    """Line bit decided at a boundary sample of an usher_tx line: the bit position at the
+    boundary (between samples i and i + 1, rounded) less one. The random timing phase is
+    recovered from the first frame's first data sample, to 1/Ns of a bit."""
+    bits_per_sample = float(chan["bit_rate"]) / usher_tx.SAMPLE_RATE
+    ppm = float(chan.get("timing_ppm", 0.0))
+    drift = float(chan.get("timing_drift_ppm_per_s", 0.0))
+
+    def advance(n):
+        n = np.asarray(n, dtype=np.float64)
+        return bits_per_sample * (n * (1.0 + 1e-6 * ppm) + 1e-6 * drift * n * n / (2.0 * usher_tx.SAMPLE_RATE))
+
+    first = frames[0]
+    start = first["first_data_sample"]
+    timing_phase = first["first_bit"] - (advance(start) + advance(start - 1)) / 2.0
+    if not -0.01 <= timing_phase <= 1.01:
+        raise SystemExit("timing phase %.3f recovered from the line truth is outside 0 .. 1" % timing_phase)
+    return lambda index: int(np.rint(timing_phase + advance(index + 0.5))) - 1
+
+
+def run_case_channel(job):
+    """One channel of a tests/cases scenario, with the samples its stimulus writer makes."""
+    _, case, ebn0_db, channel = job
+    scenario = case_scenario(case, ebn0_db)
+    chan = dict(scenario.get("defaults", {}))
+    chan.update([entry for entry in scenario["channels"] if int(entry["channel"]) == channel][0])
+    if isinstance(chan["sync_word"], str):
+        chan["sync_word"] = int(chan["sync_word"], 16)
+    for key in ("segments", "bit_slips", "phase_flips", "enable_at_ms"):
+        if chan.get(key):
+            raise SystemExit("channel %d of %s has %s, which this analysis does not map" % (channel, case, key))
+    n_samples = int(round(scenario["duration_ms"] * 1e-3 * usher_tx.SAMPLE_RATE))
+    rng = np.random.default_rng(np.random.SeedSequence(int(scenario["seed"]["value"]), spawn_key=(channel,)))
+    line = usher_tx.transmit(chan, n_samples, rng)
+    settings = usher_stim.channel_cfg(chan)
+    receiver = FrameSyncRecorder(settings, channel=channel)
+    receiver.run(line["samples"])
+    frame_len = int(settings["frame_len"])
+    analysis = frame_sync_analysis(receiver.bit_log, int(settings["sync_word"]), frame_len,
+                                   tx_line_bit(chan, line["frames"]), line["frames"][0]["first_bit"] - 1)
+    out = lock_summary(analysis)
+    out.update(case=case, seed=scenario["seed"]["name"], ebn0_db=float(chan["ebn0_db"]), channel=channel,
+               rate=int(chan["bit_rate"]), frame_words=frame_len, mismatches=analysis["mismatches"],
+               bits=len(receiver.bit_log))
+    return out
+
+
+def copy_frame(rng, offset):
+    """Line bits of one frame of COPY_WORDS random words with COPY_SYNC at payload bit offset."""
+    payload = rng.integers(0, 2, usher_tx.WORD_BITS * COPY_WORDS).astype(np.uint8)
+    payload[offset:offset + usher_tx.SYNC_BITS] = usher_tx.word_bits([COPY_SYNC], usher_tx.SYNC_BITS)
+    weights = 1 << np.arange(usher_tx.WORD_BITS - 1, -1, -1)
+    return usher_tx.format_frame(COPY_SYNC, [int(w) for w in payload.reshape(-1, usher_tx.WORD_BITS).astype(np.int64)
+                                             @ weights])
+
+
+def copy_line(link_number, variant, n_bits):
+    """Line bits of a copy link: a random number of lead bits, then frames whose payload carries
+    COPY_SYNC at bit X. The lead bits are random ('random_lead', 'early_errors') or the tail of
+    such a frame ('frame_tail': the line ran before the receiver was enabled); in 'early_errors'
+    the first EARLY_ERROR_FRAMES true sync words carry three bit errors. Returns the bits, X
+    and the number of lead bits."""
+    rng = np.random.default_rng(np.random.SeedSequence(COPY_SEED[1], spawn_key=(link_number, 1)))
+    offset = COPY_OFFSETS[link_number % len(COPY_OFFSETS)]
+    length = model.frame_bits(COPY_WORDS)
+    lead = int(rng.integers(0, length))
+    pieces = [rng.integers(0, 2, lead).astype(np.int64)]
+    if variant == "frame_tail":
+        pieces = [copy_frame(rng, offset)[length - lead:].astype(np.int64)]
+    frame = 0
+    while lead + frame * length < n_bits + 2:
+        bits = copy_frame(rng, offset)
+        if variant == "early_errors":
+            bits = usher_tx.corrupt_sync(bits, [(f, EARLY_ERROR_MASK) for f in range(EARLY_ERROR_FRAMES)], frame)
+        pieces.append(bits.astype(np.int64))
+        frame += 1
+    return np.concatenate(pieces), offset, lead
+
+
+def run_copy_link(job):
+    """One 64 kbit/s link whose payload carries the sync word at a fixed offset."""
+    _, link_number, variant, n_bits = job
+    offset_hz = OFFSETS_HZ[link_number % 2]
+    link = Link(COPY_RATE, offset_hz, n_bits, np.random.SeedSequence(COPY_SEED[1], spawn_key=(link_number,)),
+                ebn0_db=COPY_EBN0_DB, sigma=COPY_SIGMA_LSB)
+    link.bits, offset, lead = copy_line(link_number, variant, n_bits)
+    shifts = SHIFTS[COPY_RATE]
+    settings = dict(bit_rate=bit_rate_word(COPY_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
+                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=COPY_SYNC,
+                    frame_len=COPY_WORDS)
+    receiver = FrameSyncRecorder(settings)
+    for start, samples in link.chunks():
+        receiver.run(samples, start)
+    length = model.frame_bits(COPY_WORDS)
+    true_end = lead + usher_tx.SYNC_BITS - 1
+    copy_end = lead + usher_tx.SYNC_BITS + offset + usher_tx.SYNC_BITS - 1
+
+    def line_bit(index):
+        return int(np.rint(link.position(index + 0.5))) - 1
+
+    log = receiver.bit_log
+    analysis = frame_sync_analysis(log, COPY_SYNC, COPY_WORDS, line_bit, true_end, copy_end)
+    period = link.samples_per_bit
+    episodes = analysis["episodes"]
+    out = lock_summary(analysis)
+    out.update(link=link_number, variant=variant, offset_bits=offset, offset_hz=offset_hz, lead_bits=lead,
+               mismatches=analysis["mismatches"], first_lock=episodes[0]["alignment"] if episodes else "none",
+               copy_locks=sum(e["alignment"] == "copy" for e in episodes), recovery_bits=None, bound_bits=None,
+               from_state=None, copy_exit=None, copy_good_frames=0, true_lock_bits=None)
+    true_entries = [e for e in episodes if e["alignment"] == "true"]
+    if true_entries:
+        out["true_lock_bits"] = (log[true_entries[0]["enter"]][0] + 1) / period
+    copies = [e for e in episodes if e["alignment"] == "copy"]
+    out["copy_good_frames"] = sum(b["good"] for e in copies for b in e["boundaries"])
+    if copies:
+        first = copies[0]
+        out["copy_exit"] = first["cause"] or "held"
+        stop = first["exit"] if first["exit"] is not None else len(log) - 1
+        slot_start = first["candidate"]
+        for position in range(first["candidate"] + 1, stop + 1):
+            index, state, count = log[position][:3]
+            if (line_bit(index) - true_end) % length == 0 and line_bit(index) >= true_end:
+                errs = sync_errors(log[position][8], COPY_SYNC)
+                if errs <= model.DEFAULTS["sync_errs"] or errs >= model.SYNC_W - model.DEFAULTS["sync_errs"]:
+                    slot_state = log[slot_start][7]
+                    later = [e for e in true_entries if e["enter"] > position]
+                    out["from_state"] = model.FS_NAMES[slot_state]
+                    frames = RECOVERY_FRAMES if slot_state == model.FS_LOCK else RECOVERY_FRAMES_CANDIDATE
+                    out["bound_bits"] = frames * length
+                    if later:
+                        out["recovery_bits"] = (log[later[0]["enter"]][0] - log[slot_start][0]) / period
+                    break
+            if state != model.FS_SCAN and count + 1 == length:
+                slot_start = position
+    return out
+
+
+def run_false_lock_job(job):
+    return run_case_channel(job) if job[0] == "case" else run_copy_link(job)
+
+
+def mode_false_lock(pool, args, report):
+    """The false-alignment rule on the requirements' scenarios: no false-lock exit on a true
+    alignment in use case 1 and the BER use case, and recovery from a LOCK on a payload copy of
+    the sync word within the specification's bound."""
+    ber_points = (6.0,) if args.quick else (6.0, 7.0, 8.0)
+    links = 12 if args.quick else COPY_LINKS
+    case_jobs = [("case", BER_CASE, point, channel) for point in ber_points for channel in range(8)]
+    case_jobs += [("case", ACCEPTANCE_CASE, None, channel) for channel in range(8)]
+    copy_jobs = [("copy", link, variant, COPY_BITS) for variant in COPY_VARIANTS for link in range(links)]
+    results = pool.map(run_false_lock_job, case_jobs + copy_jobs, chunksize=1)
+    for result in results:
+        for text in result["mismatches"]:
+            report.fail("model against the state table: " + text)
+    case_results = results[:len(case_jobs)]
+    copy_results = results[len(case_jobs):]
+    groups = [(ACCEPTANCE_CASE, None)] + [(BER_CASE, point) for point in ber_points]
+    keys = ("lock_entries", "true_entries", "frames", "true_frames", "other_frames", "checksum_failures",
+            "off_boundary", "suspect_frames", "true_suspect_frames", "false_lock_exits", "true_false_lock_exits", "miss_limit_exits",
+            "true_miss_limit_exits")
+    for case, point in groups:
+        members = [r for r in case_results if r["case"] == case and (point is None or r["ebn0_db"] == point)]
+        label = "use_case_1" if case == ACCEPTANCE_CASE else "ber_64k"
+        for r in members:
+            report.add(figure("model_false_lock_true_channel", case=label, seed=r["seed"], ebn0_db=fmt(r["ebn0_db"], 0),
+                              channel=r["channel"], rate=r["rate"], frame_words=r["frame_words"], bits=r["bits"],
+                              **{key: r[key] for key in keys + ("longest_suspect_run", "true_longest_suspect_run",
+                                                                "closest_off_boundary_errs")}))
+            if not r["true_entries"]:
+                report.fail("%s %s dB channel %d: no LOCK on the true boundary, nothing measured"
+                            % (label, fmt(r["ebn0_db"], 0), r["channel"]))
+        totals = {key: sum(r[key] for r in members) for key in keys}
+        report.add(figure("model_false_lock_true", case=label, seed=members[0]["seed"],
+                          ebn0_db=fmt(members[0]["ebn0_db"], 0), channels=len(members),
+                          longest_suspect_run=max(r["longest_suspect_run"] for r in members),
+                          true_longest_suspect_run=max(r["true_longest_suspect_run"] for r in members),
+                          closest_off_boundary_errs=min(r["closest_off_boundary_errs"] for r in members),
+                          sync_errs=model.DEFAULTS["sync_errs"], false_lock_frames=FALSE_LOCK_FRAMES, limit=0, **totals))
+        if totals["true_false_lock_exits"]:
+            report.fail("%s %s dB: %d false-lock exits on a true alignment, limit 0"
+                        % (label, fmt(members[0]["ebn0_db"], 0), totals["true_false_lock_exits"]))
+    length = model.frame_bits(COPY_WORDS)
+    total_limit = ACQUISITION_BUDGET_BITS + (ACQUISITION_FRAMES + RECOVERY_FRAMES) * length
+    acquisition_limit = ACQUISITION_BUDGET_BITS + ACQUISITION_FRAMES * length
+    for variant in COPY_VARIANTS:
+        clean = variant != "early_errors"
+        members = [r for r in copy_results if r["variant"] == variant]
+        for r in members:
+            report.add(figure("model_false_lock_copy_link", variant=variant, link=r["link"], offset_bits=r["offset_bits"],
+                              offset_hz="%+.0f" % r["offset_hz"], lead_bits=r["lead_bits"], first_lock=r["first_lock"],
+                              copy_locks=r["copy_locks"], copy_exit=r["copy_exit"] or "-",
+                              from_state=r["from_state"] or "-", recovery_bits=fmt(r["recovery_bits"]),
+                              bound_bits=r["bound_bits"] or "-", true_lock_bits=fmt(r["true_lock_bits"]),
+                              total_limit=total_limit if clean else "-",
+                              true_false_lock_exits=r["true_false_lock_exits"],
+                              true_miss_limit_exits=r["true_miss_limit_exits"], copy_good_frames=r["copy_good_frames"]))
+            name = "%s link %d (X = %d, %+.0f Hz)" % (variant, r["link"], r["offset_bits"], r["offset_hz"])
+            if r["true_lock_bits"] is None:
+                report.fail("%s: never reaches LOCK on the true boundary in %d bits" % (name, COPY_BITS))
+            if r["copy_locks"] and (r["recovery_bits"] is None or r["recovery_bits"] > r["bound_bits"]):
+                report.fail("%s: recovery %s bit periods from the first %s slot that saw the true sync word, "
+                            "bound %s" % (name, fmt(r["recovery_bits"]), r["from_state"] or "?", r["bound_bits"]))
+            if clean and r["true_lock_bits"] is not None and r["true_lock_bits"] > total_limit:
+                report.fail("%s: LOCK on the true boundary after %.1f bit periods, limit %d"
+                            % (name, r["true_lock_bits"], total_limit))
+            if variant == "early_errors" and r["first_lock"] != "copy":
+                report.fail("%s: first LOCK on the %s boundary, not on the copy" % (name, r["first_lock"]))
+            if r["true_false_lock_exits"]:
+                report.fail("%s: %d false-lock exits on the true alignment" % (name, r["true_false_lock_exits"]))
+            if r["copy_good_frames"]:
+                report.fail("%s: %d frames marked good on the copy alignment" % (name, r["copy_good_frames"]))
+        copied = [r for r in members if r["copy_locks"]]
+        straight = [r for r in members if not r["copy_locks"]]
+        recovery = [r["recovery_bits"] for r in copied]
+        from_lock = [r["recovery_bits"] for r in copied if r["from_state"] == "LOCK"]
+        from_candidate = [r["recovery_bits"] for r in copied if r["from_state"] in ("CHECK", "VERIFY")]
+        report.add(figure("model_false_lock_copy", variant=variant, seed=COPY_SEED[0], links=len(members),
+                          copy_locks=len(copied), copy_exits_false_lock=sum(r["copy_exit"] == "false_lock" for r in copied),
+                          recovery_from_lock_max=fmt(worst(from_lock) if from_lock else None),
+                          recovery_from_lock_n=len(from_lock), bound_lock=RECOVERY_FRAMES * length,
+                          recovery_from_candidate_max=fmt(worst(from_candidate) if from_candidate else None),
+                          recovery_from_candidate_n=len(from_candidate), bound_candidate=RECOVERY_FRAMES_CANDIDATE * length,
+                          recovery_unmeasured=sum(v is None for v in recovery),
+                          true_lock_bits_max=fmt(worst([r["true_lock_bits"] for r in members])),
+                          true_lock_bits_max_copy=fmt(worst([r["true_lock_bits"] for r in copied]) if copied else None),
+                          true_lock_bits_max_direct=fmt(worst([r["true_lock_bits"] for r in straight]) if straight
+                                                        else None),
+                          total_limit=total_limit if clean else "-",
+                          acquisition_limit=acquisition_limit,
+                          true_false_lock_exits=sum(r["true_false_lock_exits"] for r in members),
+                          true_miss_limit_exits=sum(r["true_miss_limit_exits"] for r in members),
+                          true_suspect_frames=sum(r["true_suspect_frames"] for r in members),
+                          true_longest_suspect_run=max(r["true_longest_suspect_run"] for r in members),
+                          copy_good_frames=sum(r["copy_good_frames"] for r in members)))
+
+
 MODES = {"study": mode_study, "acquisition_1k": mode_acquisition_1k, "acquisition": mode_acquisition,
-         "agc_steps": mode_agc_steps, "ber": mode_ber, "level_sweep": mode_level_sweep}
+         "agc_steps": mode_agc_steps, "ber": mode_ber, "level_sweep": mode_level_sweep,
+         "false_lock": mode_false_lock}
 
 
 def main(argv):
