@@ -70,7 +70,8 @@ tests/model/usher_tx.py    transmitter and channel: frame formatter, Fletcher-32
                            on 1 MHz at 5 MS/s, carrier offset and phase, bit-clock offset and
                            drift, random timing phase, AWGN, 12-bit quantization, line
                            errors in chosen words after the formatter, sync-word errors,
-                           180 degree carrier phase steps
+                           180 degree carrier phase steps, a sync-word copy at a fixed bit
+                           of every payload; the line position of every frame
 tests/top/top.mk           builds and registers the tests
 tests/checkers/\*.sv       SVA checkers and their bind files, written with the units; every
                            file there is compiled into the Verilator builds of tb_top
@@ -216,7 +217,13 @@ channels[]                 ``channel``, ``bit_rate`` (bit/s), ``frame_words`` (N
                            or later at the same symbol rate, as after a slip of the
                            transmitter's bit clock; the truth keeps the formatted frames),
                            ``payload_bits`` (data words drawn below 2^payload_bits, default
-                           16); cfg overrides
+                           16), ``sync_copy_at`` (a fixed field of user data: every payload
+                           carries the sync word at that bit, 0 the first payload bit, the
+                           other payload bits random), ``sync_copy_inverted`` (the field is
+                           the complement of the sync word), ``lead_frame`` (the lead bits
+                           are the tail of a frame formatted like the others, as for a line
+                           that sent frames before the enable, instead of random bits);
+                           cfg overrides
                            ``loop_shifts`` (carrier_kp, carrier_ki, bit_kp, bit_ki),
                            ``carrier_kf``, ``bit_rate_word``, ``cfg_frame_len``,
                            ``configure`` (false: no cfg write), ``enable_at_ms``;
@@ -245,7 +252,9 @@ tb                         plusargs: ``sink_seed``, ``stall_per_mille``, ``long_
                            ``bad_frames_max``, ``hazard_check``, ``lock_falls``,
                            ``relock_limit``, ``complemented_min``,
                            ``ready_check_through_cfg``, ``cfg_head_apply_min``,
-                           ``lock_kept``, ``cfg_input_errors`` (gives ``+cfg_expect=``)
+                           ``lock_kept``, ``false_locks_expected``, ``cfg_input_errors``
+                           (gives ``+cfg_expect=``), ``recovery_check`` (writes
+                           ``recovery.txt`` and gives ``+recovery=``)
 model_expect               checks of the receiver model's result, made by ``usher_stim.py
                            expect`` before any simulation, so that a stimulus that no
                            longer provokes the events it was written for fails: entries of
@@ -261,7 +270,10 @@ model_expect               checks of the receiver model's result, made by ``ushe
                            ``checksum_matched_low`` (exactly that many of those low frames
                            stand whole on the line, in either polarity, followed by their own
                            Fletcher-32 words: frames that only the next sync word marks
-                           bad). A miss fails
+                           bad); with ``recovery_check``, ``false_locks`` (exactly that many
+                           LOCK events of the model at the end of a sync-word copy) and
+                           ``recovered`` (the model's first LOCK on the true boundary within
+                           the recovery bound of section 4). A miss fails
                            the expected-frames step, so the test has no status and fails
 =========================  ===============================================================
 
@@ -312,7 +324,14 @@ where err_input must rise; ``E`` ends), ``expected.txt`` (``F ch sum_ok N words.
 ``L ch sample_index`` LOCK events and ``S ch state sync_errors polarity miss_count
 agc_gain carrier_lock sample_index`` status records per channel in delivery order;
 ``R epoch`` starts the expectations after each reset; ``E`` ends), ``plusargs.txt``,
-``init_seed.txt``. The model forms a status record at every frame boundary of the
+``init_seed.txt``, and with ``recovery_check`` ``recovery.txt`` (from the transmitter
+alone: ``P ch mode clean_frame frame_bits lead_copy_end`` per channel, mode 0 for a line
+whose every sync word is sent clean, 1 for one whose sync words carry errors up to frame
+clean_frame - 1 and none after, and the channel sample where a copy that lies whole in
+the lead ends, -1 without one; ``B ch index sync_end copy_end close`` per transmitted
+frame, the channel samples where its sync word ends, where the sync-word copy in its
+payload ends, -1 without one, and where it closes, the end of the next sync word;
+``E`` ends). The model forms a status record at every frame boundary of the
 specification's Frame synchronization section: the frame-sync fields after the boundary
 bit, and agc_code and carrier_lock as the same sample wrote them.
 
@@ -400,6 +419,30 @@ bit, and agc_code and carrier_lock as the same sample wrote them.
   of the channel's transmitted frames (read with the polarity before a cycle slip) is
   counted, ``FIGURE complemented_low channel= frames=`` and in all; such a frame marked
   good fails the truth rule. ``+complemented_min=n``: at least n of them.
+* Recovery from a false LOCK (``+recovery=``, tb key ``recovery_check``, for scenarios
+  without cfg writes after the first sample or resets in operation, which fail), against the
+  transmitter's line positions and the specification's bound (Frame synchronization,
+  Recovery), independent of the model: a rise of lock[c] within half a bit period of the
+  end of a transmitted sync word is a LOCK on the true boundary, within half a bit period
+  of the end of a sync-word copy a false LOCK, and anywhere else an error. The first LOCK
+  on the true boundary must come within the bound: on a clean line (mode 0) 256 bit
+  periods plus 10 frames after the enable (the acquisition budget plus 7 frames); after
+  sync-word errors (mode 1) 7 frames after the start of the slot in which the first clean
+  sync word passes (the end of the copy before it) if lock[c] is high as it passes (a
+  false LOCK), else 9 frames (a candidate in CHECK or VERIFY). On a clean line a false
+  LOCK at the copy of frame k was taken in SCAN at the copy of frame k - 2 (or at a copy
+  whole in the lead, before frame 0), and the true word of frame k - 1 passed in CHECK,
+  so the LOCK on the true boundary must also come within 9 frames of the end of that copy
+  (a false LOCK with no such copy fails). From that LOCK on, each
+  delivered frame must be the next transmitted frame, marked good; lock[c] may not fall;
+  a false LOCK after it fails; and every transmitted frame that closed on the line at
+  least a bit period before the end must have been delivered. ``+false_locks_expected=n``:
+  exactly n false LOCKs in all channels. ``FIGURE false_lock channel= false_locks=
+  true_lock_frame= recovery_bit_periods= recovery_frames= bound_bit_periods=
+  bound_frames= from= candidate_frames= good_frames= closed_last=`` per channel (recovery
+  from the enable or from the slot start; from the candidate's slot, -1 without one),
+  ``FIGURE false_lock all links= false_locks= recovered=`` and, at
+  each fall of a false LOCK, ``FIGURE false_lock_held channel= frames=``.
 
 5. Tests
 ========
@@ -511,6 +554,25 @@ top_cfg_full_rate      ``top_cfg_full_rate.json``, CHANNELS = 16 build, cfg writ
                        status records against the model, lock kept and frames consecutive
                        on the channels not written, relock within the budget, err_input as
                        the model says. 65 ms, 5.2 million cycles.
+top_false_lock         ``top_false_lock.json``: the sync word copied at a fixed bit of every
+                       payload, after sync-word errors (5.4). 5 channels at 64 kbit/s, N = 3,
+                       the copy at bits 4, 7, 10, 13 and 15 of the payload, the true sync
+                       words of frames 0 to 5 with 3 errors, Eb/N0 16 dB, +-200 Hz, steady
+                       multiplexer of 7 slots, 10 % sink stalls, 40 ms, 1.4 million cycles.
+                       Every channel locks on the copy; the recovery check (section 4) holds
+                       it to LOCK on the true boundary within 7 frames of the first LOCK slot
+                       that saw a clean sync word, then good frames to the end; frames,
+                       truth, status records one for one, lock rises and falls, relock time,
+                       s_smp_ready against the hazard rule.
+top_false_lock_clean   ``top_false_lock_clean.json``: the same payload rule on a clean line
+                       (5.4). 7 channels at 64 kbit/s, N = 3, the copy at bits 4 to 15 (the
+                       complement on channel 2), random lead bits from the tail of a frame,
+                       Eb/N0 16 dB, +-200 Hz, steady multiplexer of 7 slots with every slot
+                       taken, 10 % sink stalls, 40 ms, 1.4 million cycles. Three links lock
+                       on the copy in the model and must too; every link must lock on the
+                       true boundary within 256 bit periods plus 10 frames of its enable and
+                       deliver good frames to the end; first LOCK within the budget; checks
+                       as top_false_lock.
 =====================  ======================================================================
 
 Seeds are named in the scenario files: the transmitter and multiplexer seed (``seed``),
@@ -575,6 +637,28 @@ top_cfg_full_rate      s_smp_ready low in 0 of 5,240,002 cycles checked (target 
                        bit periods (budget 640), channel 9 443.2, channel 2 539.6, channel 6
                        475.2 (budget 832); first LOCK 475.0 to 475.9 bit periods (budget
                        832); 37 s wall time
+top_false_lock         5 false LOCKs on the copy (target 5), each held 7.00 frames (4 of them
+                       suspect) and left at the model's boundary; LOCK on the true boundary
+                       (frame 12 on every channel) 737 to 748 bit periods, 6.58 to 6.68
+                       frames, after the start of the first LOCK slot that saw a clean sync
+                       word (bound 7 frames, 784 bit periods; channel 0, X = 4: 748, channel
+                       4, X = 15: 737, 7 frames less X + 32 bits); relock after each fall 289
+                       to 300 bit periods (budget 592); then 9 or 10 good frames per channel,
+                       each the next transmitted frame, up to the last that closed on the
+                       line; 82 frames and 102 status records matched; s_smp_ready low in
+                       0 cycles, 0 hazard-rule mismatches in 1,420,002 cycles; 0 gap cycles;
+                       16 s CPU
+top_false_lock_clean   3 false LOCKs on the copy (channels 0, 2 and 5; target 3), each held
+                       4.00 frames; LOCK on the true boundary after the enable: 1,004.9,
+                       1,017.3 and 1,017.6 bit periods (8.97 to 9.09 frames) on those,
+                       271.0 to 305.6 (2.42 to 2.73 frames) on the other four (bound 1,376
+                       bit periods, 12.29 frames), and 8.59 to 8.68 frames after the start
+                       of the candidate's slot on the three (bound 9, 9 frames less
+                       X + 32 bits); first LOCK 256.9 to 305.6 bit periods
+                       (budget 592); relock 290 to 300 bit periods; 13 and 20 good frames
+                       per channel to the end; 131 frames and 151 status records matched;
+                       s_smp_ready low in 0 cycles with every slot of the 7-slot multiplexer
+                       taken, 0 hazard-rule mismatches; 0 gap cycles; 16 s CPU
 =====================  ======================================================================
 
 5.1 Cycle slips, sync-word errors and MISS_LIMIT
@@ -769,6 +853,70 @@ error limit raised so that the run goes on, the scoreboard finds the 7 frames ab
 good against the model, 5 of them (read one bit early on channels 0, 2 and 4) differing
 from every transmitted frame, and the run fails.
 
+5.4 False alignment
+-------------------
+
+``top_false_lock`` and ``top_false_lock_clean`` take the specification's false-alignment
+rule (Frame synchronization, False alignment and Recovery) to the top level: user data
+that hold a 32-bit field equal to the sync word at the same bit of every frame
+(``sync_copy_at``). N = 3 gives 48 payload bits, the copy in 32 of them and 16 random
+bits around it, so that frames differ; at 64 kbit/s a frame is 112 bit periods. In LOCK
+on the copy every frame fails Fletcher-32 and the true sync word passes off the boundary,
+so the channel returns to SCAN after FALSE_LOCK_FRAMES = 4 suspect frames and takes the
+true word next; CHECK and VERIFY follow, so LOCK on the true boundary comes 7 frames less
+the copy's distance from the true boundary (X + 32 bits) after the start of the first
+LOCK slot that saw the clean word.
+
+=====================  =============================================  ======================
+scenario               line                                           what must happen
+=====================  =============================================  ======================
+top_false_lock         the true sync words of frames 0 to 5 with 3    every channel locks on
+                       errors (bits 21, 11 and 1 of the word, above   the copy (5 false
+                       SYNC_ERRS = 2), clean from frame 6 on; a       LOCKs); each is in
+                       random lead of random bits; channels 0 to 4    LOCK as the clean word
+                       with the copy at X = 4, 7, 10, 13 and 15       of frame 6 passes, so
+                                                                      the bound is 7 frames
+                                                                      from the start of that
+                                                                      slot
+top_false_lock_clean   no line error; the lead is the tail of a       a link locks on the
+                       frame (``lead_frame``) of random length, so    copy where its lead
+                       where it holds the copy and the loops settle   holds the copy (3 of 7
+                       in time, SCAN meets the copy first; X = 4, 6,  with the scenario's
+                       8, 10, 12, 14 and 15, the complement on        seed), the others on
+                       channel 2 (an inverted match, polarity         the true boundary; the
+                       flipped in the false LOCK)                     bound is 256 bit
+                                                                      periods plus 10 frames
+                                                                      from the enable, and
+                                                                      after a false LOCK 9
+                                                                      frames from the
+                                                                      candidate's slot (the
+                                                                      true word passes in
+                                                                      CHECK)
+=====================  =============================================  ======================
+
+Checks: ``model_expect`` on the receiver model (false LOCKs per channel, recovery within
+the bound), and in the testbench the recovery check of section 4 with
+``false_locks_expected`` (5 and 3), frames and status records against the model one for
+one, frames marked good against the truth, lock rises and falls at the model's samples
+(``+lock_falls=1``), relock within 256 bit periods plus three frames of each fall
+(``+relock_limit=1``), the first LOCK within the budget on the clean line
+(``lock_limit``), and s_smp_ready against the hazard rule (``+hazard_check=1``: a
+channel's samples one every 7 clocks, the least spacing that needs no stall). With a
+random lead of random bits, as the other scenarios have, no link of eight seeds of the
+clean-line scenario (56 links) locked on the copy in the model: the loops settle before
+the first true sync word, which then comes first. With the tail of a frame as the lead,
+17 of the 56 locked on it (none to three a seed), every one of the 112 links on the true
+boundary within its bound (those that locked on the copy 8.9 to 9.3 frames after the
+enable, bound 12.3), and the scenario's seed is one of those with three.
+
+A one-off run, not part of ``make test``, against the RTL of release 1.0, which holds a
+false LOCK for good (with the stimulus, testbench and scenario files of this tree and
+the receiver model of release 1.0, which keeps the false LOCK too): both scenarios fail
+on the recovery check alone. Every frame and status record matched that model (97 and
+140 frames), and each channel that locked on the copy "never locked on the true
+boundary" (5 of 5 and 3 of 7 channels, FAIL). With this tree's model the
+expected-frames step already fails on ``recovered``.
+
 6. Simulators
 =============
 
@@ -785,9 +933,10 @@ Icarus runs ``top_smoke_icarus`` only, and without:
 * random initial state: Icarus starts every variable at x; the monitor's "no unknown
   control output after reset" check covers the reset instead.
 * the smoke, acceptance, reset, sync-in-payload, full-rate, one-channel, max-length,
-  slip-and-misses, bit-slips and cfg-full-rate scenarios: Icarus simulates this design far
-  more slowly than Verilator, and those runs are 1.3, 40, 6, 3.2, 43.2, 2.9, 27.4, 5.3, 7.4
-  and 5.2 million cycles; its own smoke scenario is about 0.3 million.
+  slip-and-misses, bit-slips, cfg-full-rate and both false-lock scenarios: Icarus
+  simulates this design far more slowly than Verilator, and those runs are 1.3, 40, 6,
+  3.2, 43.2, 2.9, 27.4, 5.3, 7.4, 5.2, 1.4 and 1.4 million cycles; its own smoke scenario
+  is about 0.3 million.
 
 7. Not covered here
 ===================

@@ -1,7 +1,7 @@
 # Top-level stimulus writer: a scenario (tests/cases/top_*.json) becomes the record stream
 # replayed by the testbench's BFMs (stim.bin, and stim.txt on request), the receiver model's
-# input (stim.npz), the transmitted truth and the testbench's plusargs. Also turns the
-# model's result into expected.txt.
+# input (stim.npz), the transmitted truth (and on request each frame's line position) and the
+# testbench's plusargs. Also turns the model's result into expected.txt.
 import json
 import os
 import sys
@@ -424,6 +424,11 @@ def build(scenario, out_dir, text=False):
                 words = frame["payload"] + [frame["sum2"], frame["sum1"]]
                 truth.write("T %X %d %d %s\n" % (ch, frame["index"], len(frame["payload"]),
                                                  " ".join("%04X" % w for w in words)))
+    recovery_path = os.path.join(out_dir, "recovery.txt")
+    if scenario.get("tb", {}).get("recovery_check"):
+        write_recovery(recovery_path, chans, tx_result)
+    elif os.path.exists(recovery_path):
+        os.remove(recovery_path)
     write_plusargs(scenario, out_dir, text)
     expect_path = os.path.join(out_dir, "model_expect.json")
     if "model_expect" in scenario:
@@ -438,6 +443,103 @@ def build(scenario, out_dir, text=False):
         for ch in channels:
             levels.write("channel %d: amplitude %.1f LSB, sigma %.1f LSB, %d frames\n" % (
                 ch, tx_result[ch]["amplitude"], tx_result[ch]["sigma"], len(tx_result[ch]["frames"])))
+
+
+def write_recovery(path, chans, tx_result):
+    """recovery.txt, the line positions of the false-alignment recovery check (from the
+    transmitter only): per channel "P ch mode clean_frame frame_bits lead_copy_end", mode 0
+    for a line whose every sync word is sent clean (the bound counts from the enable, and
+    after a false LOCK also from the candidate's slot), mode 1 for a line whose sync words
+    carry errors up to frame clean_frame - 1 and none after (the bound counts from the slot
+    in which the first clean one passes), lead_copy_end the end of a copy in the lead (-1:
+    none); then "B ch index sync_end copy_end close" per transmitted frame
+    (first_data_sample, copy_end_sample, close_sample of usher_tx); E ends."""
+    with open(path, "w") as handle:
+        for ch in sorted(chans):
+            chan, frames = chans[ch], tx_result[ch]["frames"]
+            if chan.get("bit_slips") or chan.get("phase_flips") or chan.get("segments"):
+                raise ValueError("channel %d: the recovery check takes no bit slips, phase flips or segments" % ch)
+            corrupted = [f["index"] for f in frames if f["sync_errors"]]
+            clean_frame = max(corrupted) + 1 if corrupted else 0
+            if corrupted and (clean_frame >= len(frames) or frames[clean_frame - 1]["copy_end_sample"] < 0):
+                raise ValueError("channel %d: the recovery check needs a clean frame after the corrupted ones and "
+                                 "a sync-word copy before it" % ch)
+            bits = usher_tx.SYNC_BITS + usher_tx.WORD_BITS * (int(chan["frame_words"]) + 2)
+            handle.write("P %X %d %d %d %d\n" % (ch, int(bool(corrupted)), clean_frame, bits,
+                                                 tx_result[ch]["lead_copy_end_sample"]))
+            for frame in frames:
+                handle.write("B %X %d %d %d %d\n" % (ch, frame["index"], frame["first_data_sample"],
+                                                      frame["copy_end_sample"], frame["close_sample"]))
+        handle.write("E\n")
+
+
+def read_recovery(path):
+    """recovery.txt as {channel: {"mode", "clean_frame", "frame_bits", "lead_copy_end", "frames":
+    {index: (sync_end, copy_end, close)}}}."""
+    line_info = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "P":
+                line_info[int(fields[1], 16)] = {"mode": int(fields[2]), "clean_frame": int(fields[3]),
+                                                 "frame_bits": int(fields[4]), "lead_copy_end": int(fields[5]),
+                                                 "frames": {}}
+            elif fields[0] == "B":
+                line_info[int(fields[1], 16)]["frames"][int(fields[2])] = tuple(int(v) for v in fields[3:6])
+    return line_info
+
+
+# Recovery bound of a false LOCK (specification, Frame synchronization, Recovery): LOCK on the
+# true boundary at most RECOVERY_LOCK_FRAMES frames after the start of the first LOCK slot that
+# saw a clean true sync word, RECOVERY_CHECK_FRAMES from a candidate still in CHECK or VERIFY
+# when it first passed; on a clean line at most RECOVERY_LOCK_FRAMES beyond the acquisition
+# budget of ACQUIRE_BITS bit periods and ACQUIRE_FRAMES frames after the enable. On a clean
+# line a false LOCK at the copy of frame k was taken in SCAN at the copy two frames before
+# (frame k - 2, or the lead's), and the true word of frame k - 1 passed in CHECK: the candidate
+# bound counts RECOVERY_CHECK_FRAMES from the end of that copy.
+RECOVERY_LOCK_FRAMES = 7
+RECOVERY_CHECK_FRAMES = 9
+ACQUIRE_BITS = 256
+ACQUIRE_FRAMES = 3
+
+
+def recovery_figures(info, lock_events, enable_at, rate_word):
+    """The receiver model's LOCK events of one channel against the line (recovery.txt): the
+    events at a sync-word copy (false LOCKs), the first at the end of a true sync word, and
+    that one against the bound. Samples within half a bit of a position count as at it."""
+    samples_per_bit = 2.0 ** PHASE_W / rate_word
+    tolerance = samples_per_bit / 2
+    frames = info["frames"]
+    entering = [index for index, on in lock_events if on]
+    false_locks = [i for i in entering if any(c >= 0 and abs(i - c) <= tolerance for _, c, _ in frames.values())]
+    true_locks = [(i, k) for i in entering for k, (s, _, _) in frames.items() if abs(i - s) <= tolerance]
+    frame_samples = info["frame_bits"] * samples_per_bit
+    if info["mode"] == 0:
+        start = enable_at
+        bound = (ACQUIRE_BITS + (ACQUIRE_FRAMES + RECOVERY_LOCK_FRAMES) * info["frame_bits"]) * samples_per_bit
+    else:
+        clean_end = frames[info["clean_frame"]][0]
+        start = frames[info["clean_frame"] - 1][1]
+        state = [on for index, on in lock_events if index <= clean_end]
+        in_lock = bool(state) and bool(state[-1])
+        bound = (RECOVERY_LOCK_FRAMES if in_lock else RECOVERY_CHECK_FRAMES) * frame_samples
+    first_true = true_locks[0] if true_locks else None
+    recovered = first_true is not None and first_true[0] <= start + bound
+    candidate_frames = None
+    if info["mode"] == 0 and false_locks:
+        copy_frame = min(k for k, (_, c, _) in frames.items() if c >= 0 and abs(false_locks[0] - c) <= tolerance)
+        candidate = frames[copy_frame - 2][1] if copy_frame >= 2 else (
+            info["lead_copy_end"] if copy_frame == 1 else -1)
+        if candidate < 0 or first_true is None:
+            recovered = False
+        else:
+            candidate_frames = (first_true[0] - candidate) / frame_samples
+            recovered = recovered and candidate_frames <= RECOVERY_CHECK_FRAMES
+    return {"false_locks": len(false_locks), "other_locks": len(entering) - len(false_locks) - len(true_locks),
+            "true_lock": first_true, "start": start, "bound_samples": bound, "recovered": recovered,
+            "candidate_frames": candidate_frames,
+            "recovery_frames": None if first_true is None else (first_true[0] - start) / frame_samples,
+            "bound_frames": bound / frame_samples}
 
 
 def block_params(scenario):
@@ -498,6 +600,9 @@ def line_segments(chan, tx_result, n_samples, seed, block):
         for frame in part["frames"]:
             frame["index"] += next_index
             frame["first_data_sample"] += at
+            for key in ("copy_end_sample", "close_sample"):
+                if frame[key] >= 0:
+                    frame[key] += at
         tx_result["frames"] = kept + part["frames"]
         tx_result["samples"] = np.concatenate([tx_result["samples"][:at], part["samples"]])
         cfg = channel_cfg(line)
@@ -562,11 +667,13 @@ def write_plusargs(scenario, out_dir, text=False):
                 "cfg_trace", "sts_sink_seed", "sts_stall_per_mille", "sts_long_stall_every",
                 "sts_long_stall_cycles", "sts_stall_until", "sts_drops_exact", "sts_check_falls_min",
                 "hazard_check", "bad_frames_max", "lock_falls", "relock_limit", "complemented_min",
-                "ready_check_through_cfg", "cfg_head_apply_min", "lock_kept"):
+                "ready_check_through_cfg", "cfg_head_apply_min", "lock_kept", "false_locks_expected"):
         if key in tb:
             args.append("+%s=%d" % (key, int(tb[key])))
     if tb.get("cfg_input_errors"):
         args.append("+cfg_expect=%s" % os.path.join(out_dir, "cfg_expect.txt"))
+    if tb.get("recovery_check"):
+        args.append("+recovery=%s" % os.path.join(out_dir, "recovery.txt"))
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
         handle.write(" ".join(args) + "\n")
 
@@ -596,7 +703,37 @@ def expected_from_model(out_dir):
     channels = int(stim.get("block_channels", 8))
     result = usher_model.run_stimulus(stim, channels=channels)
     write_expected(os.path.join(out_dir, "expected.txt"), result)
+    report_model_recovery(out_dir, stim, result)
     check_model_expect(out_dir, result)
+
+
+def model_recovery(out_dir, stim, result):
+    """recovery_figures of every channel of recovery.txt on the model's first epoch, or {}."""
+    path = os.path.join(out_dir, "recovery.txt")
+    if not os.path.exists(path):
+        return {}
+    figures = {}
+    for ch, info in read_recovery(path).items():
+        first_cfg = dict(zip(usher_model.CFG_COLUMNS, stim["cfg_%d" % ch][0]))
+        figures[ch] = recovery_figures(info, result[ch]["epochs"][0]["lock_events"], int(first_cfg["at"]),
+                                       int(first_cfg["bit_rate"]))
+    return figures
+
+
+def report_model_recovery(out_dir, stim, result):
+    figures = model_recovery(out_dir, stim, result)
+    for ch, fig in sorted(figures.items()):
+        print("model recovery channel %d: %d false LOCK(s) on the sync-word copy, %d elsewhere; LOCK on the true "
+              "boundary %s; bound %.2f frames from sample %d: %s" % (
+                  ch, fig["false_locks"], fig["other_locks"],
+                  "never" if fig["true_lock"] is None else "at sample %d (frame %d), %.2f frames" % (
+                      fig["true_lock"][0], fig["true_lock"][1], fig["recovery_frames"]),
+                  fig["bound_frames"], fig["start"], "within" if fig["recovered"] else "NOT within")
+              + ("" if fig["candidate_frames"] is None else "; %.2f frames from the candidate's slot (bound %d)" % (
+                  fig["candidate_frames"], RECOVERY_CHECK_FRAMES)))
+    if figures:
+        print("model recovery: %d of %d links lock on the sync-word copy" % (
+            sum(1 for fig in figures.values() if fig["false_locks"]), len(figures)))
 
 
 def check_model_expect(out_dir, result):
@@ -611,7 +748,10 @@ def check_model_expect(out_dir, result):
     exactly that many of them that stand whole on the line (either polarity) with their
     Fletcher-32 in the 32 line bits after them, so that only the next sync word marks them
     bad. A record of the run may also give close: "good" or "low", the sum_ok of the frame
-    that closes at its boundary."""
+    that closes at its boundary. With recovery.txt (tb key recovery_check): false_locks,
+    exactly that many LOCK events of the channel at the end of a sync-word copy, and
+    recovered, true if the model's first LOCK on the true boundary comes within the recovery
+    bound (recovery_figures)."""
     path = os.path.join(out_dir, "model_expect.json")
     if not os.path.exists(path):
         return
@@ -623,6 +763,7 @@ def check_model_expect(out_dir, result):
             fields = line.split()
             sent.setdefault(int(fields[1], 16), []).append([int(w, 16) for w in fields[4:4 + int(fields[3])]])
     failures = []
+    recovery = model_recovery(out_dir, dict(np.load(os.path.join(out_dir, "stim.npz"))), result)
     for entry in expectations:
         ch = int(entry["channel"])
         epoch = result[ch]["epochs"][int(entry.get("epoch", 0))]
@@ -669,6 +810,14 @@ def check_model_expect(out_dir, result):
             if count != int(entry["checksum_matched_low"]):
                 failures.append("channel %d: %d frames with sum_ok low and their checksum on the line, %d expected" % (
                     ch, count, int(entry["checksum_matched_low"])))
+        for key in ("false_locks", "recovered"):
+            if key in entry and ch not in recovery:
+                failures.append("channel %d: %s needs the recovery check (tb key recovery_check)" % (ch, key))
+            elif key in entry:
+                value = recovery[ch][key]
+                note += ", %s %s" % (key.replace("_", " "), value)
+                if value != entry[key]:
+                    failures.append("channel %d: %s is %s, %s expected" % (ch, key, value, entry[key]))
         print(note)
     if failures:
         raise SystemExit("FAIL model_expect: " + "; ".join(failures))

@@ -1,7 +1,7 @@
 # Transmitter and channel model: frame formatter, Fletcher-32, NRZ-L BPSK on a 1 MHz
 # carrier at 5 MS/s, carrier offset and phase, bit-clock offset and drift, bits lost or
-# repeated on the line, AWGN and 12-bit quantization. Produces one channel's ADC samples
-# and the transmitted truth.
+# repeated on the line, AWGN and 12-bit quantization. Produces one channel's ADC samples,
+# the transmitted truth and where each frame's sync word (and a copy of it) lies on the line.
 import numpy as np
 
 SAMPLE_RATE = 5.0e6
@@ -50,7 +50,13 @@ def transmit(chan, n_samples, rng):
     chan: dict with bit_rate, frame_words, sync_word and optional channel settings
     (see the verification section of the specification). rng: numpy Generator.
     Returns dict: samples (int16), bits (uint8, one per transmitted bit), frames
-    (list of dicts: index, payload, sum2, sum1, first_data_sample), amplitude, sigma.
+    (list of dicts: index, payload, sum2, sum1, first_data_sample, sync_errors, copy_end_sample,
+    close_sample), lead_copy_end_sample, amplitude, sigma. first_data_sample is the first sample of the frame's
+    first data bit, so the sample where its sync word ends; copy_end_sample the same for
+    the sync-word copy of sync_copy_at (-1 without one); close_sample the first sample after
+    the next frame's sync word, where the frame closes (-1 if the run ends before);
+    lead_copy_end_sample the end of a sync-word copy that lies whole in a lead_frame lead (-1
+    without one).
     """
     bit_rate = float(chan["bit_rate"])
     n_words = int(chan["frame_words"])
@@ -76,10 +82,13 @@ def transmit(chan, n_samples, rng):
     n_dropped = sum(1 for slip in slips if slip[2] == "drop")
     n_frames = max(0, (n_bits + n_dropped - lead_bits + frame_bits - 1) // frame_bits)
 
-    pieces = [rng.integers(0, 2, lead_bits, dtype=np.uint8)]
-    frames = []
     sync_every = int(chan.get("sync_in_payload_every", 0))
-    for index in range(n_frames):
+    copy_at = chan.get("sync_copy_at")
+    if copy_at is not None and not 0 <= int(copy_at) <= WORD_BITS * n_words - SYNC_BITS:
+        raise ValueError("sync_copy_at %r: 0 .. %d for N = %d" % (copy_at, WORD_BITS * n_words - SYNC_BITS, n_words))
+    copy_word = sync_word ^ 0xFFFFFFFF if chan.get("sync_copy_inverted", False) else sync_word
+
+    def frame_payload(index):
         # payload_bits below 16 keeps the top bits of every data word 0, as for narrow readings.
         payload = [int(w) for w in rng.integers(0, 1 << int(chan.get("payload_bits", WORD_BITS)), n_words)]
         if sync_every and index % sync_every == 0:
@@ -90,10 +99,24 @@ def transmit(chan, n_samples, rng):
                            plant_sync_word(payload[half:], sync_word ^ 0xFFFFFFFF, rng))
             else:
                 payload = plant_sync_word(payload, sync_word, rng)
+        if copy_at is not None:
+            # A fixed field of user data equal to the sync word (or its complement).
+            payload = place_bits(payload, copy_word, SYNC_BITS, int(copy_at))
+        return payload
+
+    if chan.get("lead_frame", False):
+        # The line sent frames before the enable: the lead is the tail of a frame formatted
+        # like the others (not in the truth), so a sync-word copy may lie in it.
+        pieces = [format_frame(sync_word, frame_payload(-1))[frame_bits - lead_bits:]]
+    else:
+        pieces = [rng.integers(0, 2, lead_bits, dtype=np.uint8)]
+    frames = []
+    for index in range(n_frames):
+        payload = frame_payload(index)
         sum2, sum1 = fletcher32(payload)
         first_bit = lead_bits + index * frame_bits + SYNC_BITS
         frames.append({"index": index, "payload": payload, "sum2": sum2, "sum1": sum1,
-                       "first_bit": first_bit})
+                       "first_bit": first_bit, "sync_errors": sync_errors(chan.get("corrupt_sync", ()), index)})
         line_bits = format_frame(sync_word, payload)
         line_bits = corrupt_sync(line_bits, chan.get("corrupt_sync", ()), index)
         pieces.append(corrupt_words(line_bits, chan.get("corrupt_words", ()), index))
@@ -130,9 +153,31 @@ def transmit(chan, n_samples, rng):
     for frame, start in zip(frames, frame_start):
         if frame["first_bit"] - SYNC_BITS + frame_bits <= n_bits:
             frame["first_data_sample"] = int(start)
+            frame["copy_end_sample"] = -1 if copy_at is None else line_sample(
+                position, frame["first_bit"] + int(copy_at) + SYNC_BITS)
+            frame["close_sample"] = line_sample(position, frame["first_bit"] + frame_bits)
             complete.append(frame)
-    return {"samples": samples, "bits": bits, "frames": complete,
+    # A copy that lies whole in a lead_frame lead: the bit after it, counted back from frame 0.
+    lead_copy_end = lead_bits - frame_bits + SYNC_BITS + int(copy_at or 0) + SYNC_BITS
+    lead_copy_end_sample = line_sample(position, lead_copy_end) if (
+        chan.get("lead_frame", False) and copy_at is not None and lead_copy_end >= SYNC_BITS) else -1
+    return {"samples": samples, "bits": bits, "frames": complete, "lead_copy_end_sample": lead_copy_end_sample,
             "amplitude": amplitude * scale, "sigma": sigma * scale}
+
+
+def line_sample(position, bit):
+    """First sample of transmitted bit number bit (in line bits), -1 if the run ends before."""
+    sample = int(np.searchsorted(position, bit, side="left"))
+    return sample if sample < len(position) else -1
+
+
+def sync_errors(corruptions, index):
+    """Bit errors that corrupt_sync puts into frame index's sync word."""
+    mask = 0
+    for frame_index, entry in corruptions:
+        if frame_index == index:
+            mask ^= int(entry, 16) if isinstance(entry, str) else int(entry)
+    return bin(mask & 0xFFFFFFFF).count("1")
 
 
 def corrupt_words(frame_bits, corruptions, index):
@@ -212,6 +257,15 @@ def signal_level(level, ebn0_db, samples_per_bit):
             return amplitude, 0.0
         return amplitude, np.sqrt(amplitude * amplitude * samples_per_bit / (4.0 * ebn0))
     raise ValueError("unknown level mode " + mode)
+
+
+def place_bits(payload, value, width, offset):
+    """The payload with its bits offset .. offset + width - 1 (bit 0 the first payload bit on
+    the line) replaced by value, most significant bit first: a fixed field of user data."""
+    bits = word_bits(payload, WORD_BITS)
+    bits[offset:offset + width] = word_bits([value], width)
+    weights = 1 << np.arange(WORD_BITS - 1, -1, -1)
+    return [int(w) for w in bits.reshape(-1, WORD_BITS).astype(np.int64) @ weights]
 
 
 def plant_sync_word(payload, sync_word, rng):

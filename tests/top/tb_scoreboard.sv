@@ -3,8 +3,8 @@
 // the transmitted truth, lock times against the model and the requirement, BER, and m_sts
 // status records against the model's (exact with an always-ready status sink; with stalls an
 // in-order subsequence per channel whose missing records the dropped counts account for), and
-// on request err_input against the model's verdict on each cfg write and lock kept through
-// other channels' cfg writes.
+// on request err_input against the model's verdict on each cfg write, lock kept through
+// other channels' cfg writes and the recovery from a false LOCK against the line.
 module tb_scoreboard #(
     parameter integer CHANNELS = 8,
     parameter integer PHASE_W = 24,
@@ -15,7 +15,8 @@ module tb_scoreboard #(
     parameter integer MAX_LOCKS = 4096,
     parameter integer MAX_EPOCHS = 16,
     parameter integer MAX_STS = 65536,
-    parameter integer MAX_CFG = 1024
+    parameter integer MAX_CFG = 1024,
+    parameter integer MAX_REC_FRAMES = 256
 ) (
     input  wire                clk,
     input  wire                rst,
@@ -115,6 +116,43 @@ module tb_scoreboard #(
   // with the polarity before a cycle slip); +complemented_min=n asks for at least n.
   integer complemented[0:SLOTS-1];
   integer complemented_min;
+  // Recovery from a false LOCK (+recovery=file, written from the transmitter): per channel the
+  // line position of every transmitted frame, as channel samples: where its sync word ends,
+  // where the sync-word copy in its payload ends (-1: none) and where it closes (the end of
+  // the next sync word). A rise of lock[c] within half a bit of a sync word's end is a LOCK on
+  // the true boundary, within half a bit of a copy's end a false LOCK. The bound
+  // (specification, Frame synchronization, Recovery) counts, in mode 0 (a clean line), from
+  // the enable: the acquisition budget plus REC_LOCK_FRAMES frames; in mode 1 (sync words
+  // with errors up to frame clean_frame - 1, clean after) from the start of the slot in
+  // which the first clean sync word passes, the end of the copy before it: REC_LOCK_FRAMES
+  // frames if lock[c] was high as it passed (a false LOCK), else REC_CHECK_FRAMES (a
+  // candidate in CHECK or VERIFY). On a clean line a false LOCK at the copy of frame k was
+  // taken in SCAN at the copy of frame k - 2 (or at one whole in the lead, before frame 0),
+  // and the true word of frame k - 1 passed in CHECK: REC_CHECK_FRAMES from the end of that
+  // copy hold as well. From the LOCK on the true boundary on, every delivered
+  // frame must be the next transmitted frame marked good, lock[c] may not fall, and every
+  // frame that closed on the line by the end must have been delivered.
+  localparam integer REC_LOCK_FRAMES = 7;
+  localparam integer REC_CHECK_FRAMES = 9;
+  integer rec_check;
+  integer rec_mode[0:SLOTS-1];
+  integer rec_clean_frame[0:SLOTS-1];
+  integer rec_frame_bits[0:SLOTS-1];
+  integer rec_count[0:SLOTS-1];
+  integer rec_sync_end[0:SLOTS*MAX_REC_FRAMES-1];
+  integer rec_copy_end[0:SLOTS*MAX_REC_FRAMES-1];
+  integer rec_close[0:SLOTS*MAX_REC_FRAMES-1];
+  integer rec_true_sample[0:SLOTS-1];
+  integer rec_true_frame[0:SLOTS-1];
+  integer rec_next_frame[0:SLOTS-1];
+  integer rec_good[0:SLOTS-1];
+  integer rec_false_locks[0:SLOTS-1];
+  integer rec_false_rise[0:SLOTS-1];
+  integer rec_lock_at_clean[0:SLOTS-1];
+  integer rec_lead_copy_end[0:SLOTS-1];
+  integer rec_candidate[0:SLOTS-1];
+  // Exact number of false LOCKs in all channels (-1: not checked)
+  integer false_locks_expected;
   // err_input against the model (+cfg_expect=file): per cfg write in stimulus order its channel
   // and whether the model drops or rejects it. A write it rejects must raise err_input within
   // CFG_FLAG_EDGES edges of its handshake, and every rise must follow such a write.
@@ -158,6 +196,7 @@ module tb_scoreboard #(
 
   // Transmitted frames (truth), per channel as linked lists; words include the checksums.
   integer truth_length[0:MAX_FRAMES-1];
+  integer truth_index[0:MAX_FRAMES-1];
   integer truth_offset[0:MAX_FRAMES-1];
   integer truth_next[0:MAX_FRAMES-1];
   reg [15:0] truth_words[0:MAX_WORDS-1];
@@ -421,6 +460,7 @@ module tb_scoreboard #(
               truth_words[words+word_index] = field_word[15:0];
             end
             truth_length[frames] = field_length;
+            truth_index[frames]  = field_frame;
             truth_offset[frames] = words;
             truth_next[frames]   = -1;
             if (truth_last[field_channel] < 0) truth_first[field_channel] = frames;
@@ -633,6 +673,7 @@ module tb_scoreboard #(
     integer skipped;
     begin
       delivered[channel] = delivered[channel] + 1;
+      if (rec_check != 0) recovery_frame(channel, length, sum_ok);
       if (sum_ok) begin
         delivered_good[channel] = delivered_good[channel] + 1;
         check_against_truth(channel, length);
@@ -885,6 +926,7 @@ module tb_scoreboard #(
       if (cfg_since_rise[channel]) skip_allowed[channel] = 1'b1;
       cfg_since_rise[channel] = 1'b0;
       dut_index = sample_count[channel] - 1;
+      if (rec_check != 0) recovery_lock_rose(channel, dut_index);
       if (lock_pending[channel]) begin
         samples = sample_count[channel] - enable_samples[channel];
         bit_periods = samples * $itor(enable_rate[channel]) / $itor(64'd1 << PHASE_W);
@@ -966,6 +1008,7 @@ module tb_scoreboard #(
         error_count = error_count + 1;
       end
       fall_samples[channel] = sample_count[channel];
+      if (rec_check != 0) recovery_lock_fell(channel);
       if (lock_falls_check != 0) begin
         if (fall_index[channel] >= 0) begin
           $display(
@@ -989,6 +1032,334 @@ module tb_scoreboard #(
       end
       scan_index[channel] = boundary_index;
       pair_fall(channel);
+    end
+  endtask
+
+  // ------------------------------------------------------------------ false LOCK recovery
+
+  task automatic read_recovery;
+    integer file;
+    integer status;
+    integer ended;
+    integer field_channel;
+    integer field_mode;
+    integer field_frame;
+    integer field_bits;
+    integer field_sync_end;
+    integer field_copy_end;
+    integer field_close;
+    integer field_lead;
+    integer channel;
+    integer entries;
+    reg [7:0] kind;
+    begin
+      entries = 0;
+      for (channel = 0; channel < SLOTS; channel = channel + 1) begin
+        rec_mode[channel] = -1;
+        rec_count[channel] = 0;
+        rec_true_sample[channel] = -1;
+        rec_true_frame[channel] = -1;
+        rec_next_frame[channel] = -1;
+        rec_good[channel] = 0;
+        rec_false_locks[channel] = 0;
+        rec_false_rise[channel] = -1;
+        rec_lock_at_clean[channel] = -1;
+        rec_candidate[channel] = -1;
+      end
+      file = 0;
+      if (!$value$plusargs("recovery=%s", path)) report_error("no +recovery= file given");
+      else file = $fopen(path, "r");
+      if (file == 0) report_error("cannot open the recovery file");
+      ended = (file == 0);
+      while (!ended) begin
+        status = $fscanf(file, " %c", kind);
+        if (status != 1) begin
+          report_error("recovery file ends without an E record");
+          ended = 1;
+        end else if (kind == "E") begin
+          ended = 1;
+        end else if (kind == "P") begin
+          status = $fscanf(file, "%h %d %d %d %d", field_channel, field_mode, field_frame,
+                           field_bits, field_lead);
+          if (status != 5 || field_channel >= SLOTS || field_mode < 0 || field_mode > 1) begin
+            report_error("unparsed P record in the recovery file");
+            ended = 1;
+          end else begin
+            rec_mode[field_channel] = field_mode;
+            rec_clean_frame[field_channel] = field_frame;
+            rec_frame_bits[field_channel] = field_bits;
+            rec_lead_copy_end[field_channel] = field_lead;
+          end
+        end else if (kind == "B") begin
+          status = $fscanf(
+              file,
+              "%h %d %d %d %d",
+              field_channel,
+              field_frame,
+              field_sync_end,
+              field_copy_end,
+              field_close
+          );
+          if (status != 5 || field_channel >= SLOTS || rec_mode[field_channel] < 0 ||
+              field_frame != rec_count[field_channel]) begin
+            report_error("unparsed or out-of-order B record in the recovery file");
+            ended = 1;
+          end else if (field_frame >= MAX_REC_FRAMES) begin
+            report_error("recovery frames exceed the scoreboard's MAX_REC_FRAMES");
+            ended = 1;
+          end else begin
+            rec_sync_end[field_channel*MAX_REC_FRAMES+field_frame] = field_sync_end;
+            rec_copy_end[field_channel*MAX_REC_FRAMES+field_frame] = field_copy_end;
+            rec_close[field_channel*MAX_REC_FRAMES+field_frame] = field_close;
+            rec_count[field_channel] = field_frame + 1;
+            entries = entries + 1;
+          end
+        end else begin
+          report_error("unknown record in the recovery file");
+          ended = 1;
+        end
+      end
+      if (file != 0) $fclose(file);
+      for (channel = 0; channel < SLOTS; channel = channel + 1) begin
+        if (rec_mode[channel] == 1 && (rec_clean_frame[channel] < 1 ||
+            rec_clean_frame[channel] >= rec_count[channel] ||
+            rec_copy_end[channel*MAX_REC_FRAMES+rec_clean_frame[channel]-1] < 0))
+          report_error("recovery file: no sync-word copy before a channel's first clean frame");
+      end
+      $display("NOTE tb_scoreboard: %0d transmitted frame positions for the recovery check",
+               entries);
+    end
+  endtask
+
+  // Half a bit period of the channel's enabled bit rate, in channel samples.
+  function automatic real half_bit_samples(input integer channel);
+    begin
+      half_bit_samples = $itor(64'd1 << (PHASE_W - 1)) / $itor(enable_rate[channel]);
+    end
+  endfunction
+
+  // One frame of the channel (16 (N + 4) bit periods), in channel samples.
+  function automatic real frame_samples(input integer channel);
+    begin
+      frame_samples = 2.0 * half_bit_samples(channel) * rec_frame_bits[channel];
+    end
+  endfunction
+
+  // 1 if a channel sample lies within tolerance samples of a line position.
+  function automatic integer near(input integer sample, input integer position,
+                                  input real tolerance);
+    begin
+      near = ($itor(sample - position) <= tolerance) && ($itor(position - sample) <= tolerance);
+    end
+  endfunction
+
+  // The transmitted frame (truth list entry) of a channel with transmitter index frame_index.
+  function automatic integer truth_frame(input integer channel, input integer frame_index);
+    integer frame;
+    begin
+      truth_frame = -1;
+      frame = truth_first[channel];
+      while (frame >= 0 && truth_frame < 0) begin
+        if (truth_index[frame] == frame_index) truth_frame = frame;
+        frame = truth_next[frame];
+      end
+    end
+  endfunction
+
+  // The lock pin as the first clean sync word passes: high is a false LOCK.
+  task automatic recovery_sample(input integer channel);
+    begin
+      if (rec_mode[channel] == 1 && rec_lock_at_clean[channel] < 0 &&
+          sample_count[channel] - 1 >= rec_sync_end[channel*MAX_REC_FRAMES+rec_clean_frame[channel]])
+        rec_lock_at_clean[channel] = (lock_all[channel] === 1'b1);
+    end
+  endtask
+
+  task automatic recovery_lock_rose(input integer channel, input integer dut_index);
+    integer frame;
+    integer true_frame;
+    integer copy_frame;
+    real tolerance;
+    begin
+      if (rec_mode[channel] >= 0) begin
+        tolerance  = half_bit_samples(channel);
+        true_frame = -1;
+        copy_frame = -1;
+        for (frame = 0; frame < rec_count[channel]; frame = frame + 1) begin
+          if (near(dut_index, rec_sync_end[channel*MAX_REC_FRAMES+frame], tolerance))
+            true_frame = frame;
+          if (rec_copy_end[channel*MAX_REC_FRAMES+frame] >= 0 && near(
+                  dut_index, rec_copy_end[channel*MAX_REC_FRAMES+frame], tolerance
+              ))
+            copy_frame = frame;
+        end
+        if (true_frame >= 0) begin
+          if (rec_true_sample[channel] < 0) begin
+            rec_true_sample[channel] = dut_index;
+            rec_true_frame[channel]  = true_frame;
+            rec_next_frame[channel]  = true_frame;
+          end
+        end else if (copy_frame >= 0) begin
+          rec_false_locks[channel] = rec_false_locks[channel] + 1;
+          rec_false_rise[channel]  = dut_index;
+          if (rec_mode[channel] == 0 && rec_false_locks[channel] == 1) begin
+            if (copy_frame >= 2)
+              rec_candidate[channel] = rec_copy_end[channel*MAX_REC_FRAMES+copy_frame-2];
+            else if (copy_frame == 1) rec_candidate[channel] = rec_lead_copy_end[channel];
+            if (rec_candidate[channel] < 0) begin
+              $display(
+                  "ERROR tb_scoreboard: lock[%0d] rose at the copy of frame %0d with no copy two frames before",
+                  channel, copy_frame);
+              error_count = error_count + 1;
+            end
+          end
+          if (rec_true_sample[channel] >= 0) begin
+            $display(
+                "ERROR tb_scoreboard: lock[%0d] rose at the sync-word copy of frame %0d after the LOCK on the true boundary",
+                channel, copy_frame);
+            error_count = error_count + 1;
+          end
+        end else begin
+          $display(
+              "ERROR tb_scoreboard: lock[%0d] rose at channel sample %0d, at neither a sync word's end nor its copy's",
+              channel, dut_index);
+          error_count = error_count + 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic recovery_lock_fell(input integer channel);
+    begin
+      if (rec_mode[channel] >= 0 && rec_true_sample[channel] >= 0) begin
+        $display(
+            "ERROR tb_scoreboard: lock[%0d] fell at channel sample %0d after the LOCK on the true boundary",
+            channel, sample_count[channel] - 1);
+        error_count = error_count + 1;
+      end else if (rec_mode[channel] >= 0 && rec_false_rise[channel] >= 0) begin
+        $display(
+            "FIGURE false_lock_held channel=%0d rise_sample=%0d fall_sample=%0d frames=%0.2f scenario=%0s",
+            channel, rec_false_rise[channel], sample_count[channel] - 1,
+            (sample_count[channel] - 1 - rec_false_rise[channel]) / frame_samples(channel),
+            scenario);
+        rec_false_rise[channel] = -1;
+      end
+    end
+  endtask
+
+  // A frame delivered after the LOCK on the true boundary: the next transmitted frame, good.
+  task automatic recovery_frame(input integer channel, input integer length, input sum_ok);
+    integer frame;
+    begin
+      if (rec_mode[channel] >= 0 && rec_true_sample[channel] >= 0) begin
+        frame = truth_frame(channel, rec_next_frame[channel]);
+        if (frame < 0 || !sum_ok || truth_distance(frame, length) != 0) begin
+          $display(
+              "ERROR tb_scoreboard: channel %0d frame %0d after the LOCK on the true boundary is not transmitted frame %0d marked good (sum_ok %0d)",
+              channel, delivered[channel], rec_next_frame[channel], sum_ok);
+          error_count = error_count + 1;
+        end else begin
+          rec_good[channel] = rec_good[channel] + 1;
+        end
+        rec_next_frame[channel] = rec_next_frame[channel] + 1;
+      end
+    end
+  endtask
+
+  task automatic recovery_end;
+    integer channel;
+    integer frame;
+    integer closed_last;
+    integer links;
+    integer recovered;
+    integer total_false;
+    real bit_samples;
+    real start;
+    real bound;
+    real recovery;
+    real frame_periods;
+    real candidate_frames;
+    begin
+      links = 0;
+      recovered = 0;
+      total_false = 0;
+      for (channel = 0; channel < SLOTS; channel = channel + 1) begin
+        if (rec_mode[channel] >= 0) begin
+          links = links + 1;
+          total_false = total_false + rec_false_locks[channel];
+          bit_samples = 2.0 * half_bit_samples(channel);
+          if (rec_mode[channel] == 0) begin
+            start = enable_samples[channel];
+            bound = (ACQUIRE_BITS + (LOCK_FRAMES + REC_LOCK_FRAMES) * rec_frame_bits[channel]) *
+                bit_samples;
+          end else begin
+            start = rec_copy_end[channel*MAX_REC_FRAMES+rec_clean_frame[channel]-1];
+            bound = ((rec_lock_at_clean[channel] == 1) ? REC_LOCK_FRAMES : REC_CHECK_FRAMES) *
+                rec_frame_bits[channel] * bit_samples;
+            if (rec_lock_at_clean[channel] < 0) begin
+              $display(
+                  "ERROR tb_scoreboard: channel %0d: the run ended before its first clean sync word",
+                  channel);
+              error_count = error_count + 1;
+            end
+          end
+          // The last transmitted frame that closed on the line a bit before the run ended.
+          closed_last = -1;
+          for (frame = 0; frame < rec_count[channel]; frame = frame + 1) begin
+            if (rec_close[channel*MAX_REC_FRAMES+frame] >= 0 &&
+                rec_close[channel*MAX_REC_FRAMES+frame] + bit_samples <= sample_count[channel])
+              closed_last = frame;
+          end
+          recovery = rec_true_sample[channel] - start;
+          // After a false LOCK on a clean line, from the candidate's slot as well.
+          candidate_frames = -1.0;
+          if (rec_candidate[channel] >= 0 && rec_true_sample[channel] >= 0)
+            candidate_frames = (rec_true_sample[channel] - rec_candidate[channel]) /
+                (bit_samples * rec_frame_bits[channel]);
+          if (rec_true_sample[channel] < 0) begin
+            $display("ERROR tb_scoreboard: channel %0d never locked on the true boundary", channel);
+            error_count = error_count + 1;
+          end else if (recovery > bound) begin
+            $display(
+                "ERROR tb_scoreboard: channel %0d locked on the true boundary %0.1f bit periods after the %0s, above the recovery bound of %0.1f",
+                channel, recovery / bit_samples,
+                (rec_mode[channel] == 0) ? "enable" : "slot start", bound / bit_samples);
+            error_count = error_count + 1;
+          end else if (candidate_frames > REC_CHECK_FRAMES) begin
+            $display(
+                "ERROR tb_scoreboard: channel %0d locked on the true boundary %0.2f frames after the false candidate's slot began, above the recovery bound of %0d",
+                channel, candidate_frames, REC_CHECK_FRAMES);
+            error_count = error_count + 1;
+          end else begin
+            recovered = recovered + 1;
+          end
+          if (rec_true_sample[channel] >= 0 && rec_next_frame[channel] - 1 < closed_last) begin
+            $display(
+                "ERROR tb_scoreboard: channel %0d: good frames stopped after transmitted frame %0d, frames up to %0d closed on the line",
+                channel, rec_next_frame[channel] - 1, closed_last);
+            error_count = error_count + 1;
+          end
+          // Recovery and bound in bit periods and in frames (-1: no LOCK on the true boundary).
+          if (rec_true_sample[channel] < 0) recovery = -bit_samples;
+          frame_periods = rec_frame_bits[channel];
+          $display(
+              "FIGURE false_lock channel=%0d false_locks=%0d true_lock_frame=%0d recovery_bit_periods=%0.1f recovery_frames=%0.2f bound_bit_periods=%0.1f bound_frames=%0.2f from=%0s candidate_frames=%0.2f good_frames=%0d closed_last=%0d scenario=%0s",
+              channel, rec_false_locks[channel], rec_true_frame[channel], recovery / bit_samples,
+              (rec_true_sample[channel] < 0) ? -1.0 : recovery / bit_samples / frame_periods,
+              bound / bit_samples, bound / bit_samples / frame_periods,
+              (rec_mode[channel] == 0) ? "enable" : "slot", candidate_frames, rec_good[channel],
+              closed_last, scenario);
+        end
+      end
+      $display(
+          "FIGURE false_lock all links=%0d false_locks=%0d recovered=%0d expected_false_locks=%0d scenario=%0s",
+          links, total_false, recovered, false_locks_expected, scenario);
+      if (false_locks_expected >= 0 && total_false != false_locks_expected) begin
+        $display(
+            "ERROR tb_scoreboard: %0d false LOCKs on the sync-word copy, the scenario expects %0d",
+            total_false, false_locks_expected);
+        error_count = error_count + 1;
+      end
     end
   endtask
 
@@ -1174,6 +1545,7 @@ module tb_scoreboard #(
               scenario);
         end
       end
+      if (rec_check != 0) recovery_end;
       if (total_complemented < complemented_min) begin
         $display(
             "ERROR tb_scoreboard: %0d frames came out complemented with sum_ok low, the scenario expects at least %0d",
@@ -1209,6 +1581,9 @@ module tb_scoreboard #(
     if (!$value$plusargs("relock_limit=%d", relock_limit_check)) relock_limit_check = 0;
     if (!$value$plusargs("complemented_min=%d", complemented_min)) complemented_min = 0;
     if (!$value$plusargs("lock_kept=%d", lock_kept_check)) lock_kept_check = 0;
+    if (!$value$plusargs("false_locks_expected=%d", false_locks_expected))
+      false_locks_expected = -1;
+    rec_check = $test$plusargs("recovery=");
     cfg_expect_check = $test$plusargs("cfg_expect=");
     cfg_seen = 0;
     cfg_rejected_seen = 0;
@@ -1258,12 +1633,15 @@ module tb_scoreboard #(
     read_expected;
     read_truth;
     if (cfg_expect_check != 0) read_cfg_expect;
+    if (rec_check != 0) read_recovery;
     start_epoch(0);
   end
 
   always @(posedge clk) begin
     if (rst === 1'b1) begin
       if (running && !in_reset) start_epoch(epoch + 1);
+      if (running && !in_reset && rec_check != 0)
+        report_error("the recovery check takes no reset in operation");
       in_reset  = 1'b1;
       prev_lock = {SLOTS{1'b0}};
     end else begin
@@ -1271,10 +1649,13 @@ module tb_scoreboard #(
       running  = 1'b1;
       if (s_smp_valid === 1'b1 && s_smp_ready === 1'b1) begin
         sample_count[s_smp_channel] = sample_count[s_smp_channel] + 1;
+        if (rec_check != 0) recovery_sample(s_smp_channel);
       end
       if (s_cfg_valid === 1'b1 && s_cfg_ready === 1'b1) begin
         note_cfg(s_cfg_channel, s_cfg_enable, s_cfg_bit_rate, s_cfg_sync_word, s_cfg_frame_len);
         if (s_cfg_channel < SLOTS) cfg_since_rise[s_cfg_channel] = 1'b1;
+        if (rec_check != 0 && s_cfg_channel < SLOTS && sample_count[s_cfg_channel] > 0)
+          report_error("the recovery check takes no cfg write after a channel's first sample");
         if (cfg_expect_check != 0) check_cfg_verdict(s_cfg_channel);
       end
       if (cfg_expect_check != 0) begin

@@ -97,3 +97,15 @@ TESTS += top_cfg_full_rate
 $(RESULTS)/top_cfg_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/cfg_full_rate/expected.txt
 	@$(RUN_TEST) top_cfg_full_rate $(TOP_BUILD)/obj_16/Vtb_top $$(cat $(TOP_BUILD)/cfg_full_rate/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,cfg_full_rate)
+
+# False alignment: the sync word copied at a fixed place in every payload; a false LOCK on the
+# copy must end and the channel lock on the true boundary within the specification's recovery
+# bound, after sync-word errors (top_false_lock) and on a clean line (top_false_lock_clean).
+TESTS += top_false_lock top_false_lock_clean
+$(RESULTS)/top_false_lock.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock/expected.txt
+	@$(RUN_TEST) top_false_lock $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/false_lock/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,false_lock)
+
+$(RESULTS)/top_false_lock_clean.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock_clean/expected.txt
+	@$(RUN_TEST) top_false_lock_clean $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/false_lock_clean/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,false_lock_clean)
