@@ -786,10 +786,11 @@ and at 256 words nearly all do, so a count of failed frames alone would drop a t
 LOCK at the BER points, and frames that a later decoder can still correct (the
 requirements' Reed-Solomon companion) would be lost. An off-boundary match alone
 is a copy in the payload of a true alignment, which passes its checksum. On a
-random payload an off-boundary match has a probability of about 1.2e-7 per bit
-(529 of 2^32 words per polarity), 1.4e-4 for a 32-word slot: four suspect frames in
+random payload an off-boundary match has a probability of about 2.5e-7 per bit
+(529 of 2^32 words in each polarity), 1.4e-4 for a 32-word slot: four suspect frames in
 a row on a true alignment do not occur. (The figure is that of random data; the windows
-9 to 31 bits after a boundary also hold part of the word just judged, and the
+9 to 31 bits after a boundary hold part of the word just judged, those 9 to 31 bits
+before the next boundary part of the next word, and the
 sync-word check at cfg covers its self-matches at 1 to 8 bits only, so a word that
 matches itself further off is seen there more often. The standard words 0x1ACFFC1D
 and 0xFE6B2840 match themselves within E = 2 only where ten or fewer bits overlap, so
@@ -797,9 +798,15 @@ such windows are mostly new data.) The margin belongs to small SYNC_ERRS: at
 SYNC_ERRS = 7 a random window matches with about 2.1e-3 per bit, so about 70 % of the
 failed 32-word frames are suspect, and four failed checksums in a row, which only a
 poor line gives, end a true LOCK there too. The count starts over at every frame
-that is not suspect, so one good frame ends the case. MISS_LIMIT, three frames by
-default, stays the faster way out after a timing slip (the word then lies one bit
-off the boundary, a miss and a suspect frame at once).
+that is not suspect, so one good frame ends the case. After a timing slip the word
+lies one bit off the boundary, a miss and a suspect frame at once; MISS_LIMIT = 3
+(the default) then ends the LOCK first, MISS_LIMIT = 4 at the same boundary, and a
+larger MISS_LIMIT after the fourth such frame.
+
+At an exit whose boundary word matched inverted, sync_errors is still counted
+against the inverted word (32 - errs, the inverted-hit formula above), while the
+polarity stays as it was: the status record then shows the low count of the word
+that was seen beside the unflipped polarity and state SCAN.
 
 Recovery. Once the true sync word arrives with at most E errors in every frame, a
 false LOCK ends at the close of the fourth LOCK slot that saw it; SCAN then meets
