@@ -119,9 +119,24 @@ usher_frame_sync    fs_verify_through_check,             VERIFY only from a CHEC
                     fs_lock_through_verify               from a VERIFY boundary match
 usher_frame_sync    fs_check_verify_fall_back            CHECK and VERIFY return to SCAN exactly at a missed  a_fs_check_verify_fall_back
                                                          frame boundary
-usher_frame_sync    fs_lock_ends_after_miss_limit,       LOCK returns to SCAN exactly at the MISS_LIMIT-th    a_fs_lock_ends_after_miss_limit,
-                    fs_miss_count_consecutive,           consecutive miss; the miss count is the number of    a_fs_miss_count_consecutive
-                    fs_miss_count_below_limit            consecutive misses (a reference counter)
+usher_frame_sync    fs_lock_exit,                        LOCK returns to SCAN exactly at the MISS_LIMIT-th    a_fs_lock_exit,
+                    fs_miss_count_consecutive,           consecutive miss or at the FALSE_LOCK_FRAMES-th      a_fs_miss_count_consecutive
+                    fs_miss_count_below_limit            consecutive suspect frame; the miss count is the
+                                                         number of consecutive misses (a reference counter)
+usher_frame_sync    fs_false_lock_exit                   the false-lock exit comes before the other LOCK      a_fs_false_lock_exit
+                                                         rows: SCAN, miss count 0, polarity kept (also on
+                                                         an inverted word), the slot's frame not good
+usher_frame_sync    fs_sync_seen_next,                   sync_seen and suspect_count follow the False         a_fs_sync_seen_next, a_fs_suspect_count_next,
+                    fs_suspect_count_next,               alignment equations at every bit and hold without    a_fs_suspect_hold_without_bit (the reference
+                    fs_suspect_hold_without_bit,         one; they equal a reference flag and a reference     counter: step by step, by a_fs_suspect_count_next)
+                    fs_suspect_count_consecutive         counter of consecutive suspect frames
+usher_frame_sync    fs_suspect_zero_outside_lock,        both fields 0 outside LOCK, in the context (an       a_fs_suspect_zero_outside_lock (at a bit: the
+                    fs_suspect_next_zero_outside_lock    invariant of the induction) and in every next        context at P8 is the channel's only then)
+                                                         value
+usher_frame_sync    fs_cover_false_lock_exit (cover      the false-lock exit is reached from reset at a       cover point cp_fs_lock_false_exit (make coverage)
+                    task, run frame_sync_cover)          boundary that is not the MISS_LIMIT-th miss: a
+                                                         witness trace in cover mode, under the cover
+                                                         task's assumptions (below)
 usher_frame_sync    fs_frame_boundary, fs_sync_errors    frame_boundary and its matched-polarity error count  a_fs_frame_boundary, a_fs_sync_errors
 usher_frame_sync    fs_bit_count_in_frame,               the frame counter equals a reference counter and     a_fs_bit_count_in_frame
                     fs_position_inside_frame             stays inside the frame
@@ -167,7 +182,11 @@ Assumptions (environment of each harness):
   s_smp and the other s_cfg fields are free in every cycle (sources that break the
   valid/ready rule included).
 * sync-word check: none; any register state, every input free.
-* frame synchronizer: the channel's sync word and frame length (1 .. MAXLEN) held.
+* frame synchronizer: the channel's sync word and frame length (1 .. MAXLEN) held. The
+  cover task (``frame_sync_cover``) also assumes a bit in every cycle after reset, frame
+  length 1 and the sync word 0x1ACFFC1D, so that the search reaches the false-lock exit
+  (507 steps after reset) within the time limit; assumptions only narrow the inputs, so the
+  trace it finds is one of the unit.
 * frame buffer: word events per channel in the order of the specification: data words
   0 .. N - 1, one event without data (sum2 and sum1 change nothing in the frame buffer, so
   one stands for both), then the frame's end event (its close); at any timing, channel numbers in range, frame lengths held, no cfg release
@@ -191,9 +210,11 @@ checked in Verilator only (``write_queue_no_overflow`` in the frame-buffer check
 formal harnesses are checked against deliberate test bugs in copies of the RTL only by
 hand, not by a make target: one fault each in the issue stage (hazard window one stage
 short), the cfg store (apply without the allowed flag), the frame synchronizer (miss
-limit, CHECK to LOCK), the FIFO (ready from the old level), the frame buffer (page
-choice) and frame out (page free without the sink) made their proofs fail; those of the
-multi-channel proofs are listed in 1.2.
+limit, CHECK to LOCK; false-lock exit never taken, sync_seen not held over the slot,
+suspect count kept at a frame that is not suspect), the FIFO (ready from the old level),
+the frame buffer (page choice) and frame out (page free without the sink) made their
+proofs fail; those of the multi-channel proofs are listed in 1.2. With the false-lock exit
+never taken, the cover task fails too (it reaches the 900 s limit, the exit unreached).
 
 1.2 Frame buffer and frame out at several channels
 --------------------------------------------------
@@ -391,7 +412,12 @@ cp_fs_verify_to_scan             278        VERIFY back to SCAN
 cp_fs_lock_hit                   496        LOCK, sync word at the boundary
 cp_fs_lock_inverted_hit          52         LOCK, inverted sync word (polarity flip)
 cp_fs_lock_miss                  155        LOCK, sync word missed, LOCK kept
-cp_fs_lock_to_scan               194        LOCK back to SCAN after MISS_LIMIT misses
+cp_fs_lock_to_scan               194        LOCK back to SCAN after MISS_LIMIT misses (not at a false-lock exit)
+cp_fs_lock_false_exit            not run    LOCK back to SCAN at the FALSE_LOCK_FRAMES-th suspect frame
+cp_fs_suspect_count_reset        not run    LOCK kept at a frame that is not suspect, suspect count cleared
+cp_fs_suspect_at_0               not run    suspect frame in LOCK at suspect count 0
+cp_fs_suspect_at_1               not run    suspect frame in LOCK at suspect count 1
+cp_fs_suspect_at_2               not run    suspect frame in LOCK at suspect count 2
 cp_agc_gain_down                 6          AGC code one step up (less gain)
 cp_agc_gain_up                   415        AGC code one step down (more gain)
 cp_fll_to_costas                 33         carrier lock asserts: frequency aid hands over to Costas
@@ -414,6 +440,12 @@ cp_status_record_dropped         5          status record with a nonzero dropped
 cp_back_to_back_frames           6          first word right after another frame's last word
 cp_sink_stall_mid_frame          129        sink stall inside a frame
 ===============================  =========  ==========================================================
+
+The five false-alignment points (``cp_fs_lock_false_exit``, ``cp_fs_suspect_count_reset``,
+``cp_fs_suspect_at_0`` .. ``_2``) are newer than the last ``make coverage`` run; in coverage
+builds of unit_frame_sync and unit_frame_sync_p0 alone (the rules of ``make coverage``, two
+of its runs) they were hit 35, 170, 77, 37 and 23 times. ``cp_fs_lock_to_scan`` now leaves
+out the false-lock exit; its sum above was measured before that exit existed.
 
 The three ``cp_err_cfg_sync_`` points (the sync-word check at k = 1 .. 8, Configuration)
 are newer than the last ``make coverage`` run, so their sums are not measured; in coverage

@@ -1,27 +1,35 @@
 // Binds the cover checkers of make coverage into usher_demod, usher_issue, usher_cfg_store
 // and the frame-sync unit bench; a build without one of those modules leaves its bind unused.
 bind usher_demod usher_cover_frame_sync u_cover_frame_sync (
-    .clk               (clk),
-    .rst               (rst),
-    .fs_bit_valid      (p8_bit_valid),
-    .fs_state          (p8_fs_state),
-    .fs_state_next     (p8_fs_state_next),
-    .fs_polarity       (p8_polarity),
-    .fs_polarity_next  (p8_polarity_next),
-    .fs_miss_count_next(p8_miss_count_next),
-    .fs_frame_boundary (p8_frame_boundary)
+    .clk                  (clk),
+    .rst                  (rst),
+    .fs_bit_valid         (p8_bit_valid),
+    .fs_state             (p8_fs_state),
+    .fs_state_next        (p8_fs_state_next),
+    .fs_polarity          (p8_polarity),
+    .fs_polarity_next     (p8_polarity_next),
+    .fs_miss_count_next   (p8_miss_count_next),
+    .fs_frame_boundary    (p8_frame_boundary),
+    .fs_check_match       (p8_check_match),
+    .fs_sync_seen         (p8_sync_seen),
+    .fs_suspect_count     (p8_suspect_count),
+    .fs_suspect_count_next(p8_suspect_count_next)
 );
 
 bind tb_frame_sync usher_cover_frame_sync u_cover_frame_sync (
-    .clk               (clk),
-    .rst               (1'b0),
-    .fs_bit_valid      (dut.bit_valid),
-    .fs_state          (dut.fs_state),
-    .fs_state_next     (dut.fs_state_next),
-    .fs_polarity       (dut.polarity),
-    .fs_polarity_next  (dut.polarity_next),
-    .fs_miss_count_next(dut.miss_count_next),
-    .fs_frame_boundary (dut.frame_boundary)
+    .clk                  (clk),
+    .rst                  (1'b0),
+    .fs_bit_valid         (dut.bit_valid),
+    .fs_state             (dut.fs_state),
+    .fs_state_next        (dut.fs_state_next),
+    .fs_polarity          (dut.polarity),
+    .fs_polarity_next     (dut.polarity_next),
+    .fs_miss_count_next   (dut.miss_count_next),
+    .fs_frame_boundary    (dut.frame_boundary),
+    .fs_check_match       (dut.check_match),
+    .fs_sync_seen         (dut.sync_seen),
+    .fs_suspect_count     (dut.suspect_count),
+    .fs_suspect_count_next(dut.suspect_count_next)
 );
 
 bind usher_demod usher_cover_demod #(

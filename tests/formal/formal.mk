@@ -1,6 +1,7 @@
 # make formal: SymbiYosys proofs (prove mode) of the key control properties, one run per
-# harness and parameter set, in parallel; each prints a PASS or FAIL line. Anything but a
-# finished proof (a failed property, an undecided or crashed engine, the time limit) fails.
+# harness and parameter set, and a cover-mode run that reaches the false-lock exit, in
+# parallel; each prints a PASS or FAIL line. Anything but a finished proof (a failed property,
+# an unreached cover, an undecided or crashed engine, the time limit) fails.
 # Not part of TESTS. The harnesses and .sby files are in tests/formal/, the issue-stage
 # reference model in tests/checkers/usher_issue_model.sv. The frame buffer and frame out
 # are proved at one channel by PDR and at 2, 3 and 8 channels by k-induction.
@@ -13,9 +14,14 @@ FORMAL_TIMEOUT ?= 900
 
 # run name: .sby file and task (empty for a file without tasks)
 FRAME_CHANNEL_TASKS := ch2_len2 ch2_len5 ch3_len5 ch8_len5
-FORMAL_RUNS := frame_sync ctrl frame_buffer frame_out fifo_depth1 fifo_depth2 fifo_depth3 fifo_depth4 \
+FORMAL_RUNS := frame_sync frame_sync_cover ctrl frame_buffer frame_out fifo_depth1 fifo_depth2 \
+    fifo_depth3 fifo_depth4 \
     $(addprefix frame_buffer_,$(FRAME_CHANNEL_TASKS)) $(addprefix frame_out_,$(FRAME_CHANNEL_TASKS))
 formal_sby_frame_sync := frame_sync.sby
+formal_task_frame_sync := prove
+# The false-lock exit reached from reset (cover mode: every cover statement must be reached)
+formal_sby_frame_sync_cover := frame_sync.sby
+formal_task_frame_sync_cover := cover
 formal_sby_ctrl := ctrl.sby
 formal_sby_frame_buffer := frame_buffer.sby
 formal_sby_frame_out := frame_out.sby
@@ -67,8 +73,8 @@ formal:
 	    if [ -f $$result ]; then cat $$result; else echo "FAIL formal-$$run: no result"; fi; \
 	    grep -q '^PASS' $$result 2> /dev/null || failed=$$((failed + 1)); \
 	done; \
-	if [ $$failed -eq 0 ]; then echo "PASS formal: $(words $(FORMAL_RUNS)) proofs"; \
-	else echo "FAIL formal: $$failed of $(words $(FORMAL_RUNS)) proofs did not pass"; exit 1; fi
+	if [ $$failed -eq 0 ]; then echo "PASS formal: $(words $(FORMAL_RUNS)) runs"; \
+	else echo "FAIL formal: $$failed of $(words $(FORMAL_RUNS)) runs did not pass"; exit 1; fi
 
 # A run passes only on sby's own "DONE (PASS, rc=0)" with exit status 0; the failed
 # properties of a failing run are listed from its log.
@@ -79,7 +85,8 @@ $(FORMAL_RESULTS): $(FORMAL_BUILD)/%.result: $(FORMAL_SOURCES)
 	    $(SBY) -f -d $(FORMAL_BUILD)/$* $(formal_sby_$*) $(formal_task_$*) > $(FORMAL_BUILD)/$*.log 2>&1; \
 	    code=$$?; seconds=$$(($$(date +%s) - start)); \
 	    if [ $$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$*.log; then \
-	      echo "PASS formal-$*: proved ($(strip $(formal_sby_$*) $(formal_task_$*)), $$seconds s)" > $@; \
+	      echo "PASS formal-$*: $(if $(filter cover,$(formal_task_$*)),every cover reached,proved)" \
+	        "($(strip $(formal_sby_$*) $(formal_task_$*)), $$seconds s)" > $@; \
 	    elif [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
 	      echo "FAIL formal-$*: time-out after $(FORMAL_TIMEOUT) s" > $@; \
 	    else \
