@@ -247,7 +247,8 @@ LOCK showed a sync-word bit error. The closest to its limit is channel 5 with no
 
 Run time: a scenario runs until the 1 kbit/s channels have two frames after LOCK, 46.1
 million cycles (clean) and 38.4 million cycles (12 dB). In ``make test`` on a shared,
-loaded 8-core machine they took 556 s and 484 s (496 s and 426 s of processor time),
-close to the 900 s per-test limit (``TEST_TIMEOUT``); a busier machine can exceed it, and
-the test then fails. With the usher_mod checker bound as well, the same runs took 829 s
+loaded 8-core machine they took 556 s and 484 s (496 s and 426 s of processor time); with
+a layout run and other builds on the machine, 1,214 s and 1,083 s, past the default 900 s
+per-test limit (``TEST_TIMEOUT``), so both have a limit of 2,400 s of their own
+(``LOOPBACK_TIMEOUT`` in ``tests/loopback/loopback.mk``); reaching it fails the test. With the usher_mod checker bound as well, the same runs took 829 s
 and 695 s of processor time.

@@ -32,7 +32,12 @@ $(LOOPBACK_BUILD)/%/plusargs.txt: $(ROOT)/tests/cases/loopback_%.json $(LOOPBACK
 
 TESTS += loopback_clean loopback_noise
 
+# A scenario takes 7 to 9 minutes of processor time; on a loaded machine the two runs took
+# up to 1,214 s of wall clock, past the default per-test limit, so they have a limit of their
+# own (a hang inside the simulation stops at its cycle watchdog long before).
+LOOPBACK_TIMEOUT := 2400
+
 $(RESULTS)/loopback_%.status: $(LOOPBACK_VERILATOR) $(LOOPBACK_BUILD)/%/plusargs.txt
-	@$(RUN_TEST) loopback_$* sh -c 'cat $(LOOPBACK_BUILD)/$*/generator.log && \
+	@TEST_TIMEOUT=$(LOOPBACK_TIMEOUT) $(RUN_TEST) loopback_$* sh -c 'cat $(LOOPBACK_BUILD)/$*/generator.log && \
 	    $(LOOPBACK_VERILATOR) $$(cat $(LOOPBACK_BUILD)/$*/plusargs.txt) \
 	    +verilator+rand+reset+2 +verilator+seed+$(LOOPBACK_INIT_SEED)'
