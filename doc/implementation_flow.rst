@@ -100,7 +100,8 @@ platform's OpenRCX rules), then two checks:
    cells, -55 C for the SRAM macro, the nearest the PDK has), propagates the clock through
    the routed clock tree and gates, and writes ``usher_pnr_report.txt``: ``check_setup``,
    a timed path from every input and to every output, worst setup and hold slack and the
-   count of failing endpoints per corner with the worst path's ends, slew and capacitance
+   count of failing endpoints per corner with the worst path's ends, the worst hold slack
+   of the paths from the inputs and of those to the outputs per corner with their ends, slew and capacitance
    violations, signal nets without wires, cell, flop, clock-gate and macro counts and
    areas. ``usher_pnr_paths.txt`` beside it holds the worst setup and hold path of each
    corner in full. A missing input stops the script and leaves no report.
@@ -108,10 +109,11 @@ platform's OpenRCX rules), then two checks:
    metrics (``5_2_route.json``), and fails on a missing file, a missing or unread line,
    a ``check_setup`` issue, a port without a timed path, an unrouted net, a slew or
    capacitance violation, a router DRC violation, or negative setup or hold slack (or a
-   failing endpoint) at either corner. It prints::
+   failing endpoint) at either corner, the port paths' hold included. It prints::
 
       FIGURE pnr_setup_slack_ns design=<block> corner=<slow|fast> ws=<ns> failing=<count>
       FIGURE pnr_hold_slack_ns design=<block> corner=<slow|fast> ws=<ns> failing=<count>
+      FIGURE pnr_port_hold_slack_ns design=<block> ports=<input|output> corner=<slow|fast> ws=<ns>
       FIGURE pnr_cells design=<block> cells=... flops=... clock_gates=... srams=...
              cell_area_um2=... sram_area_um2=... die_area_um2=...
       FIGURE pnr_route design=<block> drc_errors=... unrouted_nets=...
@@ -157,10 +159,18 @@ PDN_TCL                 flow/pdn.tcl
 flow/constraint.sdc:
 
 * ``clk``: 12.5 ns (80 MHz), ideal before the clock tree, propagated after it.
-* Input and output delays of 3.75 ns (30 % of the period) on every port but ``clk``. Every
-  output comes straight from a register and every input reaches a register through a
-  few gates, so the block needs far less than the 70 % it keeps. Inputs are driven by
-  ``sg13g2_buf_4``, outputs load 10 fF.
+* Maximum input and output delays of 3.75 ns (30 % of the period) on every port but
+  ``clk``: the budget of the logic outside. Every output comes straight from a register and
+  every input reaches a register through a few gates, so the block needs far less than the
+  70 % it keeps. Inputs are driven by ``sg13g2_buf_4``, outputs load 10 fF.
+* Minimum delays for hold at the ports: 0 ns on the inputs (the earliest an input can
+  change is a flop beside the port on a short wire, right after the clock edge) and
+  -0.1 ns on the outputs (the flop that captures an output outside may need up to 0.1 ns
+  of hold). Without ``-min`` SDC takes the 3.75 ns as the minimum too, and hold at the
+  ports would pass whatever the clock tree. Integration rule: an input must not change
+  earlier than 0 ns after the clock edge at the block's ``clk`` pin, and a capturing flop
+  outside must need no more than 0.1 ns of hold, both measured against the same clock
+  edge at the block's ``clk`` pin.
 * No timing exception. ``rst`` is synchronous and timed like any input.
 
 Gate-level simulation
@@ -295,54 +305,77 @@ LOCK: the acceptance errs on the safe side.
 Measured figures
 ================
 
-usher_demod, release 1.0 RTL at the default parameters: one ``make pnr-demod`` run (its
-check printed these figures), then ``make gls-synth gls-routed gls-xprop power`` on the
-netlists of that run:
+usher_demod at the default parameters, this tree's RTL (with the false-alignment rule) and
+constraints (with the port minimum delays): one ``make pnr-demod`` run (its check printed
+these figures), then ``make gls-synth gls-routed gls-xprop power`` on the netlists of that
+run:
 
 ==========================================  ==================================================
 figure                                      value
 ==========================================  ==================================================
-setup slack, slow / fast corner             +0.736 ns / +6.164 ns, no failing endpoint (slow:
-                                            P8 channel number -> partition D write, the
-                                            frame-state read, correlator and update)
-hold slack, slow / fast corner              +0.163 ns / +0.085 ns, no failing endpoint
+setup slack, slow / fast corner             +0.467 ns / +5.511 ns, no failing endpoint (slow:
+                                            s_cfg_sync_word -> the cfg store's held enable,
+                                            the sync-word check after the 3.75 ns input
+                                            delay)
+hold slack, slow / fast corner              +0.170 ns / +0.077 ns, no failing endpoint
+                                            (p4_a_carry_reg to p5_a_carry_reg, a bank
+                                            straight into the next)
+hold slack at the ports, slow / fast        inputs +0.625 / +0.177 ns (m_sts_ready to the
+                                            status output register), outputs +1.586 /
+                                            +0.673 ns
 router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0); the detailed
-                                            router reached 0 after its 6th pass (19,317
-                                            faults after the first)
-cells, flops, clock gates, SRAM macros      35,727 (34,301 after synthesis), 5,441, 97, 1
-                                            (RM_IHPSG13_1P_4096x16_c3_bm_bist)
-standard-cell area, SRAM area, die          627,986 um2, 257,609 um2, 2,250,000 um2
+                                            router reached 0 after its 5th pass (15,643
+                                            faults after the first), then four rounds of
+                                            antenna diodes (34, 1, 1, 1) with incremental
+                                            routing
+cells, flops, clock gates, SRAM macros      36,484 (34,399 after synthesis), 5,465, 97, 1
+                                            (RM_IHPSG13_1P_4096x16_c3_bm_bist); clock-tree
+                                            synthesis placed 587 hold buffers
+standard-cell area, SRAM area, die          643,987 um2, 257,609 um2, 2,250,000 um2
 ``gls-synth``, ``gls-routed``               PASS each: 1 frame matched the model, LOCK after
                                             249.5 bit periods (limit 496), 211,015 cycles,
-                                            211,008 checked for X; 149 s and 151 s
+                                            211,008 checked for X; 353 s and 242 s
 ``gls-xprop-synth``, ``-routed``            PASS each: every control output known from reset
                                             edge 1 of 8 on, 260 edges checked
-``power`` (typical corner, routed           eight channels 11.692 mW (clock 4.174, sequential
-parasitics, VCD of both runs)               3.841, combinational 3.649, SRAM 0.028, leakage
-                                            0.079); one of eight 3.852 mW (clock 2.446,
-                                            sequential 1.192, combinational 0.186); ratio
-                                            0.329, limit 0.40: PASS; 110,588 pins annotated
-                                            from each VCD, 9 antenna-diode pins from their nets
+``power`` (typical corner, routed           eight channels 11.876 mW (clock 4.337, sequential
+parasitics, VCD of both runs)               3.814, combinational 3.697, SRAM 0.028, leakage
+                                            0.078); one of eight 4.101 mW (clock 2.653,
+                                            sequential 1.191, combinational 0.228); ratio
+                                            0.345, limit 0.40: PASS; 112,385 pins annotated
+                                            from each VCD, 38 antenna-diode pins from their
+                                            nets (release 1.0: 0.329)
 ==========================================  ==================================================
 
+The release 1.0 layout (old RTL, port delays of 3.75 ns as both maximum and minimum) had
+setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns and 35,727 cells; its hold figures did
+not cover the port paths.
+
 In the one-channel run the clock tree and the flops outside the clock gates (the control
-state of the issue stage, cfg store, frame buffer and frame out) carry most of the 3.85
+state of the issue stage, cfg store, frame buffer and frame out) carry most of the 4.10
 mW; the datapath banks and context entries of the seven idle channels take no clock.
 
-usher_mod, release 1.0 RTL at the default parameters: ``make pnr-mod`` (its check
-printed these figures) and ``make gls-mod`` on the netlists of that run:
+usher_mod at the default parameters, with the port minimum delays: one ``make pnr-mod``
+run (its check printed these figures) and ``make gls-mod`` on the netlists of that run.
+The run was made on the tree before the last comment edits of ``rtl/usher_mod.v`` and
+``rtl/usher_mod_buffer.v`` and the two new constants of ``rtl/usher_defs.vh`` (used by
+usher_demod only); the flow's synthesis of the present tree gives a byte-identical
+netlist (``1_2_yosys.v``) and the constraints are the same, so the layout is that of the
+present RTL:
 
 ==========================================  ==================================================
 figure                                      value
 ==========================================  ==================================================
-setup slack, slow / fast corner             +3.061 ns / +6.748 ns, no failing endpoint
-hold slack, slow / fast corner              +0.310 ns / +0.113 ns, no failing endpoint
+setup slack, slow / fast corner             +2.784 ns / +6.443 ns, no failing endpoint
+hold slack, slow / fast corner              +0.185 ns / +0.044 ns, no failing endpoint
+hold slack at the ports, slow / fast        inputs +0.185 / +0.044 ns (the block's worst
+                                            hold paths), outputs +1.102 / +0.426 ns
 router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0)
-cells, flops, clock gates, SRAM macros      5,100, 319, 10, 1 (RM_IHPSG13_1P_256x16_c2_bm_bist)
-standard-cell area, SRAM area, die          64,007 um2, 28,127 um2, 313,600 um2
+cells, flops, clock gates, SRAM macros      5,355, 319, 10, 1 (RM_IHPSG13_1P_256x16_c2_bm_bist);
+                                            5,100 cells before the port minimum delays
+standard-cell area, SRAM area, die          68,171 um2, 28,127 um2, 313,600 um2
 ``gls-mod-synth``, ``gls-mod-routed``       PASS each: 520,992 cycles, 32,506 samples and 6
                                             cfg writes as the model, 0 mismatches; 5 frames
-                                            in full; 520,986 edges checked for X
+                                            in full; 520,986 edges checked for X; 99 s, 161 s
 ``gls-mod-xprop-synth``, ``-routed``        PASS each: control outputs known from reset edge
                                             0 of 8 on, both ready outputs high 4 cycles after
                                             reset, 320 known samples after the start

@@ -232,9 +232,11 @@ Features and interfaces
      - flow/config.mk, flow/constraint.sdc, usher_ram_1p, usher_clock_gate
      - -
      - unit_ram_1p, unit_clock_gate (simulation views)
-     - setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns (slow / fast), 0 DRC, 0 unrouted,
-       35,727 cells, 97 clock gates (make pnr, pnr-demod; README and
-       implementation_flow.rst)
+     - release 1.0: setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns (slow / fast), 0 DRC,
+       0 unrouted, 35,727 cells, 97 clock gates; after it, with the false-alignment rule and
+       the port minimum delays: setup +0.467 / +5.511 ns, hold +0.170 / +0.077 ns, port
+       hold in +0.625 / +0.177 ns, out +1.586 / +0.673 ns, 0 DRC, 0 unrouted, 36,484 cells
+       (make pnr, pnr-demod; README and implementation_flow.rst)
      - recorded
    * - One sample per clock: 16 channels at 5 MS/s fill it exactly
      - 4.1, 4.2
@@ -401,11 +403,24 @@ Use cases and acceptance tests
        model's LOCK-to-SCAN record and holds the relock to 256 bit periods plus three
        frames)
      - unit_frame_sync (MISS_LIMIT - 1 and MISS_LIMIT misses, flywheel frames); make
-       formal (fs_lock_ends_after_miss_limit)
+       formal (fs_lock_exit)
      - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9 bit
        periods on both (budget 832); 22 frames out with sum_ok low as the model says, 5 of
        them complemented (make test, top_slip_and_misses)
      - met
+   * - Use case 1 and 2: a LOCK on a false alignment (the sync word copied at a fixed
+       place in every payload) ends, and the channel locks on the true boundary
+     - 6 (False alignment, Recovery)
+     - usher_frame_sync (sync_seen, suspect_count in partition D)
+     - top_false_lock (first six sync words corrupted), top_false_lock_clean (clean line,
+       one inverted copy): recovery check against the transmitter's line positions and
+       the specification's bound, every frame after it good to the end
+     - unit_frame_sync (exit, count restart, priority over an inverted hit and MISS_LIMIT);
+       make formal (frame_sync, frame_sync_cover); model_loop_false_lock
+     - see the README's "Measured figures" (make test, top_false_lock,
+       top_false_lock_clean, model_loop_false_lock)
+     - met (this row added after release 1.0, with the rule; not part of the audit read
+       below)
    * - Use case 2 acceptance: LOCK within 256 bit periods plus three frames after enable,
        at each rate
      - verification.rst 4
@@ -442,7 +457,9 @@ Use cases and acceptance tests
        same window load)
      - make power (two routed-netlist runs)
      - -
-     - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power)
+     - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power);
+       after the release, on the layout with the port minimum delays: 4.101 mW vs
+       11.876 mW, ratio 0.345 (make power, log read)
      - met
    * - Use case 5: a cfg write resets only its own channel to SCAN
      - 4.3
@@ -654,7 +671,11 @@ CI and sign-off rules
      - usher_mod: setup +3.061 / +6.748 ns, hold +0.310 / +0.113 ns, 0 DRC, 0 unrouted
        (pnr-mod); usher_demod: setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns, 0 DRC,
        0 unrouted, 35,727 cells, 97 clock gates (pnr-demod); both from the README and
-       implementation_flow.rst, logs not read
+       implementation_flow.rst, logs not read. Those hold figures did not cover the
+       ports (the 3.75 ns was also the minimum delay). After the release, with minimum
+       delays of 0 ns in and -0.1 ns out: usher_mod setup +2.784 / +6.443 ns, hold +0.185
+       / +0.044 ns (an input path); usher_demod setup +0.467 / +5.511 ns, hold +0.170 /
+       +0.077 ns; 0 DRC, 0 unrouted for both (pnr-mod, pnr-demod, their check logs read)
      - recorded
    * - The synthesized netlist passes one top-level test; from X in Icarus it leaves reset
        with every control output known
@@ -667,7 +688,9 @@ CI and sign-off rules
    * - Failing paths fixed in the RTL, not by relaxing the clock; every timing exception
        with a reason
      - make pnr
-     - flow/constraint.sdc read: 12.5 ns, 3.75 ns on every port, no exception;
+     - flow/constraint.sdc read: 12.5 ns, 3.75 ns maximum delay on every port (the 1.0
+       audit read one value that SDC also took as the minimum; minimum delays of 0 ns on
+       the inputs and -0.1 ns on the outputs were added after it), no exception;
        flow/config.mk adds cell padding, a 30 % global-routing reserve and a 0.1 ns hold
        repair margin (placement and routing settings, not timing exceptions)
      - met (constraints); the routed result meets them (pnr row, recorded)
@@ -682,7 +705,8 @@ CI and sign-off rules
      - the README and both specifications say version 1.0; every feature of the
        requirements is built and tested at the top level; the undetected error patterns
        of Findings (c) (two slips in one frame slot, a configured complement word,
-       periodic sync words, a fixed-offset sync word in the payload) are listed in the
+       periodic sync words; a fixed-offset sync word in the payload until it was mended
+       after the release) are listed in the
        README as line events or settings that the specified checksum and framing cannot
        tell from good data
      - met, with those items listed
@@ -949,12 +973,12 @@ Without one:
   frames go out with sum_ok low, so this is frame loss, not silent corruption. Tested on
   the line (top_bit_slips); the receiver's own strobe slip is not driven, see (a).
 * Sync word inside the payload (listed): it costs LOCK time only, with random offsets.
-  Reasoned, not tested: a payload that carries the sync word at the same offset in every
-  frame passes CHECK and VERIFY at the false boundary, and the frame close confirms every
-  frame there, so the channel holds LOCK at the false boundary and every frame goes out
-  with sum_ok low until a cfg write: nothing leaves LOCK on checksum failures. Not
-  corruption; for that channel a lock-up of delivery. Now listed in the README ("A
-  payload that carries the sync word at the same offset in every frame").
+  At release 1.0, reasoned, not tested: a payload that carries the sync word at the same
+  offset in every frame passes CHECK and VERIFY at the false boundary, and the channel
+  held LOCK there with every frame sum_ok low until a cfg write. Mended after the release:
+  four suspect frames in a row (checksum failed, sync word seen off the boundary) return
+  the channel to SCAN (specification 6, False alignment), tested by top_false_lock and
+  top_false_lock_clean.
 * A sync word whose pattern repeats only after 9 to 16 bits passes the sync-word check
   and can lock that far off (specification 4.3 estimates about 2 % per frame for k = 12,
   d_k = 0); frames read there fail their checksums but by chance (frame loss). Now listed

@@ -53,11 +53,13 @@ descriptor FIFO; the frame-buffer and pipeline checkers also check those in Veri
 1.1 Properties
 --------------
 
-Result (``make formal``): all 19 proofs pass. With ``JOBS=3``, on this 8-core machine while
-other jobs kept its load average between 9 and 10, the target took 321 s (733 s of
-processor time): control path 234 s, frame out at 8 channels 210 s, frame buffer at 8
-channels 82 s, sync-word check at SYNC_ERRS = 7 68 s, frame out at one channel 39 s, the
-other fourteen 1 to 24 s (sync-word check at SYNC_ERRS = 0 and 2: 4 and 8 s). The SVA twin
+Result (``make formal`` on a clean clone of the tree with the false-alignment rule, with
+``JOBS=4`` while a layout run and other builds kept the 8-core machine's load average
+between 9 and 12): all 20 runs pass, 19 proofs and the frame-sync cover run. Control path
+561 s, frame-sync cover 359 s, frame out at 8 channels 348 s, frame buffer at 8 channels
+212 s, sync-word check at SYNC_ERRS = 7 128 s, frame out at one channel 68 s, the other
+fourteen 1 to 62 s (frame sync 5 s). The release run, with ``JOBS=3`` at a load of 9 to 10,
+took 321 s for its 19 proofs (control path 234 s). The SVA twin
 column names
 the concurrent assertion of the bound checker that states the same property in Verilator
 (checker file, assertion).
@@ -345,8 +347,9 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage`` in the release's ``.ci/run`` on a clean clone): lines 535 of
-536 (99.8 %), branches 255 of 257 (99.2 %), all 31 cover points of the plan hit. The two
+Result (``make coverage`` on a clean clone of the tree with the false-alignment rule):
+lines 552 of 553 (99.8 %), branches 263 of 265 (99.2 %), all 36 cover points of the plan
+hit. The two
 branches of the mixer's limit are reached only below SMP_W = 12, by the mixer run at
 SMP_W = 8; without it the branches were 253 of 257 (98.4 %).
 
@@ -367,14 +370,14 @@ usher_fletcher.v      12/12 100.0 %      16/16 100.0 %
 usher_fll.v           1/1 100.0 %        2/2 100.0 %
 usher_frame_buffer.v  84/85 98.8 %       28/29 96.6 %
 usher_frame_out.v     28/28 100.0 %      9/9 100.0 %
-usher_frame_sync.v    52/52 100.0 %      21/21 100.0 %
+usher_frame_sync.v    69/69 100.0 %      29/29 100.0 %
 usher_integrator.v    3/3 100.0 %        6/6 100.0 %
 usher_issue.v         64/64 100.0 %      23/23 100.0 %
 usher_mixer.v         2/2 100.0 %        4/4 100.0 %
 usher_out_reg.v       15/15 100.0 %      8/8 100.0 %
 usher_ram_1p.v        6/6 100.0 %        4/4 100.0 %
 usher_status.v        11/11 100.0 %      5/5 100.0 %
-total                 535/536 99.8 %     255/257 99.2 %
+total                 552/553 99.8 %     263/265 99.2 %
 ====================  =================  ==============
 
 Not reached, and not excluded, since a test could reach them:
@@ -473,7 +476,12 @@ crash or a row that does not apply is not a kill. Rows not killed fail the targe
 waived in the table with their reason, at most two.
 
 Result (``make mutants``: PASS, 29 killed, 1 waived, 0 not killed; 218 s on this machine
-with other jobs running, 361 s in an earlier run under a heavier load):
+with other jobs running, 361 s in an earlier run under a heavier load; the same result on
+the tree with the false-alignment rule, whose new lines moved the statements of eight rows
+in ``usher_frame_sync.v`` and ``usher_demod.v``: the table file follows them, the faults
+are the same). The line column below is from an earlier tree and is not the
+present line of every row; ``tests/mutants/mutants.tsv`` holds each statement's present
+line:
 
 ===  ==================  ====  ========  =================  =============================================
 id   unit                line  kind      test               result

@@ -1,6 +1,8 @@
 # usher-demod
 
-Release 1.0 of usher_demod, with its first companion block usher_mod.
+Release 1.0 of usher_demod, with two changes made after it (a frame synchronizer that leaves
+a LOCK on a false alignment, and constraints that time hold at the ports), and its first
+companion block usher_mod.
 
 usher-demod is a Verilog-2005 IP block that receives up to 16 BPSK telemetry links in
 one shared, time-multiplexed datapath on one 80 MHz clock. Each link carries NRZ-L data
@@ -13,6 +15,9 @@ loop), the bit timing (early-late gate) and the frame alignment (32-bit sync wor
 either polarity), checks each frame's Fletcher-32 and sends the frames out on a
 valid/ready bus with the channel number and a checksum flag; a frame is marked good only
 when its Fletcher-32 matches and the next sync word confirms its alignment and polarity.
+A LOCK on a false alignment (a payload field equal to the sync word at the same place in
+every frame) ends after four frames in a row that fail Fletcher-32 while the sync word
+also passes off the boundary, and the channel then locks on the true sync word.
 A second valid/ready bus, m_sts, carries one status record per frame boundary
 (frame-sync state, sync-word errors, polarity, misses, AGC gain, carrier lock,
 dropped-record count) for a link-quality monitor.
@@ -67,8 +72,8 @@ parameter value stops elaboration. `make coverage` rebuilds a set of tests with
 Verilator's line and branch coverage and checks the per-file figures and the test plan's
 cover points; `make formal` runs the SymbiYosys proofs; `make mutants` runs the table of
 deliberate test bugs (`doc/verification_signoff.rst`). On this 8-core machine `.ci/run`
-on a clean clone of this release took 22 minutes (32 minutes while a layout run and
-gate-level runs shared the machine).
+on a clean clone of this tree took 57 minutes while a layout run shared the machine (22
+minutes for release 1.0 on an otherwise idle machine).
 
 `make synth` runs the synthesis step of OpenROAD-flow-scripts (it needs `FLOW_HOME` and
 `PDK_ROOT`) and a slow-corner timing report. `make pnr` (or `pnr-demod`, `pnr-mod`) takes
@@ -113,11 +118,17 @@ MAXLEN, CLK_DIV. Checker: `tests/checkers/usher_mod_checker.sv`. Flow settings:
 
 Each figure names the make target that measured it. A target is the figure the
 requirements set, or, where the row says "design", the architecture's or the
-specification's own figure; none was rewritten from a result. Figures of `make test`,
-`make coverage`, `make formal` and `make mutants` are from one `.ci/run` on a clean clone
-of this release; the layout, gate-level and power figures from one `make pnr-demod` run
-of this release's RTL and the gate-level targets on its netlists, and `make pnr-mod` and
-`make gls-mod` on usher_mod's.
+specification's own figure; none was rewritten from a result. This tree adds to release
+1.0 the false-alignment rule of the frame synchronizer and minimum port delays in the
+constraints of both blocks. Its `.ci/run` on a clean clone passed: `make test` 138
+passed, 0 failed, 3 known failures; `make coverage`, `make formal` and `make mutants`
+gave the figures below. The rows of the scenarios that existed at release 1.0 keep the
+figures of the release's run; this run passed the same checks, and of its figures the
+BER and use case 1 acceptance rows were compared with the release's and are equal (the
+other rows were not compared). The layout,
+gate-level and power figures are from one `make pnr-demod` run of this tree's RTL and the
+gate-level targets on its netlists, and from `make pnr-mod` and `make gls-mod` on
+usher_mod's (doc/implementation_flow.rst says which tree each was run on).
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
@@ -129,6 +140,9 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
 | frames of MAXLEN = 256 words, 32 and 64 kbit/s, sink stalls | every frame matches, LOCK within budget | 48 of 48 matched, the 3 with a line error with sum_ok low; LOCK 8,667 to 12,355 bit periods (limit 12,736) | `make test` (top_max_length) |
 | Costas cycle slips (180-degree steps) and sync-word misses after LOCK | no corrupted frame marked good | 114 frames matched, 22 with sum_ok low, 5 of them complemented, none marked good; lock fell where the model says and relocked in 575.9 bit periods (limit 832) | `make test` (top_slip_and_misses) |
 | timing slips: line bits lost or repeated after LOCK | no corrupted frame marked good, relock within budget | 148 frames matched, 26 with sum_ok low (7 of them with a matching Fletcher-32, rejected by the next sync word), none marked good; relock 385.0 to 959.0 bit periods, each within its limit | `make test` (top_bit_slips) |
+| sync word copied at a fixed payload offset, first six true sync words with 3 bit errors, 64 kbit/s, N = 3, 16 dB | LOCK on the true boundary within 7 frames of the first LOCK slot that saw a clean true word (specification, Recovery); then every frame good | 5 of 5 channels locked on the copy, each left it after 4 suspect frames; LOCK on the true boundary 737 to 748 bit periods (6.58 to 6.68 frames) after that slot (limit 784); 9 to 10 good frames per channel to the end, all equal to the sent frames | `make test` (top_false_lock) |
+| the same on a clean line, line running before enable, 7 channels (one copy inverted) | LOCK within 256 bit periods + 3 frames, or + 7 more frames after a false LOCK | 3 of 7 channels locked on the copy (one inverted); LOCK on the true boundary 1,004.9 to 1,017.6 bit periods after enable (limit 1,376), the other channels 271.0 to 305.6 (limit 592); good frames to the end | `make test` (top_false_lock_clean) |
+| false-alignment rule in the receiver model | no exit on a true alignment; recovery within the specification's bound | use case 1 (173 frames in LOCK) and BER 6, 7, 8 dB (335, 336, 335 frames, 293, 165, 52 failed checksums): 0 suspect frames, 0 exits; payload copies, 48 links each: 20 of 48 (line running before enable) recovered in 960.7 to 972.4 bit periods (limit 1,008), 48 of 48 (first six sync words corrupted) in 737.0 to 748.0 (limit 784), 0 of 48 with random lead bits locked on the copy | `make test` (model_loop_false_lock) |
 | carrier, timing and AGC settling from +-200 Hz, 12 dB | design: 256 bit periods | carrier 43.9 to 131.6, timing 16.0 to 184.4, AGC 15.9 to 42.4 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
 | 1 kbit/s at +-200 Hz, 12 dB, receiver model | design: carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 99.9 (median 55.5) bit periods, 0 slips | `make test` (model_loop_acquisition_1k) |
 | AGC gain steps after settling, 12 dB | design: at most 1 per 1,000 bits at 1, 8 and 64 kbit/s | RTL: 0, 0, 0 (1 kbit/s, 1,044 bits each), 0 and 0.10 (8 kbit/s, 10,144 bits), 0, 0 (64 kbit/s, 82,944 bits); model: 0.022, 0.045, 0 | `make test` (loop_agc_steps, model_loop_agc_steps) |
@@ -138,15 +152,15 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
 | accumulators at full scale, 1 kbit/s | no overflow | largest running sum 3,316,046 of 16,777,215 | `make test` (loop_fullscale) |
 | reconfiguration to another rate and length | LOCK within budget after each write; other channels keep LOCK, lose no frame | 2,357 (limit 3,520), 1,334 (limit 1,984), 342 (limit 496) bit periods; no frame lost on the other channels | `make test` (usecase_rate_change) |
 | loopback: 8 usher_mod into usher_demod, clean and 12 dB | every frame equals what was sent, none lost, LOCK within budget | all frames matched, none lost; LOCK 224 to 1,659 bit periods, every one within its limit | `make test` (loopback_clean, loopback_noise) |
-| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines, 99.2 % of branches; 31 of 31 cover points hit | `make coverage` |
-| formal proofs of the key control properties | all proved | 19 of 19 proved (issue and cfg store, the sync-word check over every word, frame sync with the frame close, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4) | `make formal` |
+| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines (552 of 553), 99.2 % of branches (263 of 265); 36 of 36 cover points hit | `make coverage` |
+| formal proofs of the key control properties | all proved | 20 of 20 runs passed: 19 proofs (issue and cfg store, the sync-word check over every word, frame sync with the frame close and the false-alignment rule, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4) and a cover run that reaches the false-alignment exit from reset | `make formal` |
 | mutants | every one killed, at most 2 waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| usher_demod routed at 80 MHz | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.736 ns (slow), +6.164 ns (fast); hold +0.163 ns (slow), +0.085 ns (fast); 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
-| usher_demod area and cells | none | 35,727 cells (34,301 after synthesis), 5,441 flops, 97 clock gates, one 4096 x 16 SRAM; 627,986 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
-| usher_mod routed | as usher_demod | setup +3.061 ns (slow), +6.748 ns (fast); hold +0.310 ns (slow), +0.113 ns (fast); 0 DRC errors, 0 unrouted nets; 5,100 cells, 319 flops, 10 clock gates, 64,007 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
+| usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.467 ns (slow), +5.511 ns (fast); hold +0.170 ns (slow), +0.077 ns (fast); hold at the ports: inputs +0.625 / +0.177 ns, outputs +1.586 / +0.673 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
+| usher_demod area and cells | none | 36,484 cells (34,399 after synthesis; 587 hold buffers), 5,465 flops, 97 clock gates, one 4096 x 16 SRAM; 643,987 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
+| usher_mod routed | as usher_demod | setup +2.784 ns (slow), +6.443 ns (fast); hold +0.185 ns (slow), +0.044 ns (fast), the worst hold paths being those from the inputs (outputs +1.102 / +0.426 ns); 0 DRC errors, 0 unrouted nets; 5,355 cells, 319 flops, 10 clock gates, 68,171 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
 | gate-level: one top-level scenario on the synthesized and the routed netlist | passes | usher_demod: gls_smoke (one channel, 64 kbit/s) on both netlists, 1 frame matched the model, LOCK after 249.5 bit periods (limit 496), 211,015 cycles with no X on a control output; usher_mod: 520,992 cycles, 32,506 samples and 6 cfg writes as its cycle model, 0 mismatches, on both netlists | `make gls-synth gls-routed`, `make gls-mod` |
 | gate-level: reset from X, control outputs known after reset | every one known | usher_demod: every control output (s_smp_ready, s_cfg_ready, m_frm_valid, first, last, sum_ok, err_input, err_overrun, lock, m_sts_valid) known from reset edge 1 of 8, synthesized and routed; usher_mod: known from reset edge 0 of 8, both netlists | `make gls-xprop`, `make gls-mod` |
-| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 3.852 mW, all eight 11.692 mW: 32.9 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load) | `make power` |
+| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 4.101 mW, all eight 11.876 mW: 34.5 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load; 32.9 % on the release 1.0 layout) | `make power` |
 
 ## Known issues
 
@@ -190,11 +204,20 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
   words in a row agree with the word's pattern (about 2 % per frame for a 12-bit period);
   such a frame may close good. The standard words (0x1ACFFC1D, 0xFE6B2840) have no such
   pattern. Reasoned from the specification's formulas, not tested.
-- **A payload that carries the sync word at the same offset in every frame** can hold a
-  false LOCK there: CHECK and VERIFY pass, and nothing leaves LOCK on checksum failures,
-  so every frame goes out with sum_ok low until a cfg write. Reasoned, not tested; with
-  the planted words at random offsets (top_sync_in_payload) every false candidate fell
-  back.
+- **False-alignment rule, limits**: the rule needs a frame that fails Fletcher-32 *and*
+  an off-boundary sync-word match (specification, Frame synchronization, False
+  alignment). At SYNC_ERRS = 7 a random payload window matches with about 2.1e-3 per
+  bit, so on a poor line four failed 32-word frames in a row also end a true LOCK
+  (reasoned from the specification's figures, not tested); at the default SYNC_ERRS = 2
+  the receiver model saw no suspect frame on a true alignment in the use case 1 and BER
+  runs (`model_loop_false_lock`). A false LOCK whose true sync word never passes within
+  SYNC_ERRS (the transmitter's word differs from the configured one by more) is not
+  left. With random lead bits no link of the model or of the top-level scenarios locked
+  on the copy (the loops settle before the first true sync word), so the clean-line
+  scenario starts the line mid-frame (`lead_frame`); the 9-frame recovery bound from a
+  candidate in CHECK or VERIFY is reached at the top level only on that clean line, the
+  7-frame bound from a LOCK slot after sync-word errors. At an exit on an inverted word
+  the status record shows that word's low error count beside the unflipped polarity.
 - **Frame close costs**: every frame goes out 32 bit periods after its sum1 word; a good
   frame whose next sync word has more than SYNC_ERRS bit errors goes out with sum_ok low
   (about 7e-5 of the frames at 6 dB Eb/N0); a frame whose slot has not closed when a cfg
@@ -258,7 +281,11 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
   include under tests/checkers/ could serve all six; it needs an include path in the
   Verilator, Icarus and sby builds), and the wiring of the issue stage and cfg store
   four times (a testbench-only wrapper could serve); usher_demod has 17 copies of the clock-gate-plus-bank pattern;
-  usher_mod's formatter has its own modulo-65535 add beside usher_fletcher.
+  usher_mod's formatter has its own modulo-65535 add beside usher_fletcher; the
+  false-alignment rule is written out four times beside the RTL and the model, as
+  independent references (the frame-sync checker, the formal harness, the unit test's
+  generator and model_loop_false_lock), and the frame sync's port hook-up twice (tb_frame_sync,
+  formal_frame_sync).
 - **usher_mod**: CLK_DIV = 64 is not run at block level (run time); the loopback runs
   without the usher_mod checker (the block tests bind it); usher_mod accepts any sync
   word, so a loopback with a word that usher_demod rejects never locks.
@@ -279,7 +306,11 @@ of this release's RTL and the gate-level targets on its netlists, and `make pnr-
 - **CARRIER_INC is set by the integrator with PHASE_W** (round(0.2 x 2^PHASE_W) for 1 MHz
   at 5 MS/s); elaboration checks only CARRIER_INC >= 1, so the default at another PHASE_W
   gives another carrier frequency.
-- **Layout margins**: the routed usher_demod meets setup by 0.736 ns at the slow corner
-  (P8: the frame-state read, correlator and update of partition D) and hold by 0.085 ns
-  at the fast corner; KLayout DRC and LVS sign-off decks were not run (the figures are the
+- **Layout margins**: the routed usher_demod meets setup by 0.467 ns at the slow corner
+  (s_cfg_sync_word through the cfg store's sync-word check, after the 3.75 ns input
+  delay) and hold by 0.077 ns at the fast corner; usher_mod holds by 0.044 ns at the fast
+  corner on an input path. The port minimum delays are an integration rule: an input must
+  not change earlier than 0 ns after the clock edge at the block's clk pin, and a flop
+  that captures an output outside may need at most 0.1 ns of hold
+  (doc/implementation_flow.rst); KLayout DRC and LVS sign-off decks were not run (the figures are the
   router's DRC and the flow's checks, `make pnr`).
