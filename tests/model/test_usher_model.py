@@ -308,28 +308,38 @@ def _():
         assert state["check_match"] == 1, payload
 
 
+FRAME_FIELDS = ("fs_state", "shift_reg", "polarity", "bit_count", "miss_count", "sync_seen", "suspect_count")
+SUM_FIELDS = ("sum1", "sum2", "check_match")
+
+
+def frame_side_step(context, bit, frame_len, sync_errs, miss_limit):
+    """One decided bit through frame sync and Fletcher-32; the whole partition D in context is
+    carried to its next values. Returns both steps' outputs."""
+    out = model.frame_sync(1, bit, SYNC_WORD, frame_len, context["fs_state"], context["shift_reg"],
+                           context["polarity"], context["bit_count"], context["miss_count"],
+                           sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=context["sync_seen"],
+                           suspect_count=context["suspect_count"], check_match=context["check_match"])
+    check = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
+                           out["word_is_sum1"], out["word_data"], context["sum1"], context["sum2"],
+                           context["check_match"], out["frame_close"], out["frame_confirmed"])
+    context.update({name: out[name + "_next"] for name in FRAME_FIELDS})
+    context.update({name: check[name + "_next"] for name in SUM_FIELDS})
+    return out, check
+
+
 def run_frame_sync(bits, frame_len, sync_errs=2, miss_limit=3):
     """Frame sync and Fletcher-32 on decided bits, the whole partition D carried from bit to bit."""
-    state = dict(fs_state=model.FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0, sync_seen=0,
-                 suspect_count=0)
-    sums = dict(sum1=0, sum2=0, check_match=0)
+    context = dict(fs_state=model.FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0, sync_seen=0,
+                   suspect_count=0, sum1=0, sum2=0, check_match=0)
     states, words = [], []
     for bit in bits:
-        out = model.frame_sync(1, bit, SYNC_WORD, frame_len, state["fs_state"], state["shift_reg"],
-                               state["polarity"], state["bit_count"], state["miss_count"],
-                               sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=state["sync_seen"],
-                               suspect_count=state["suspect_count"], check_match=sums["check_match"])
-        check = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
-                               out["word_is_sum1"], out["word_data"], sums["sum1"], sums["sum2"],
-                               sums["check_match"])
+        out, _ = frame_side_step(context, bit, frame_len, sync_errs, miss_limit)
         if out["word_valid"]:
             words.append((out["word_index"], out["word_data"], out["word_first"], out["word_is_data"],
                           out["word_is_sum2"], out["word_is_sum1"]))
-        state = {name: out[name + "_next"] for name in state}
-        sums = {name: check[name + "_next"] for name in sums}
-        assert out["lock_next"] == int(state["fs_state"] == model.FS_LOCK)
-        states.append(state["fs_state"])
-    return states, words, state
+        assert out["lock_next"] == int(context["fs_state"] == model.FS_LOCK)
+        states.append(context["fs_state"])
+    return states, words, {name: context[name] for name in FRAME_FIELDS}
 
 
 @check("frame sync: SCAN, CHECK, VERIFY, LOCK, words only in LOCK, flywheel, misses")
@@ -640,16 +650,7 @@ def fa_run(bits, sync_errs, miss_limit):
     context = dict(model.initial_context(settings_for(78.125)["bit_rate"]))
     records = []
     for bit in bits:
-        out = model.frame_sync(1, bit, SYNC_WORD, FA_LEN, context["fs_state"], context["shift_reg"],
-                               context["polarity"], context["bit_count"], context["miss_count"],
-                               sync_errs=sync_errs, miss_limit=miss_limit, sync_seen=context["sync_seen"],
-                               suspect_count=context["suspect_count"], check_match=context["check_match"])
-        check = model.fletcher(out["word_valid"], out["word_first"], out["word_is_data"], out["word_is_sum2"],
-                               out["word_is_sum1"], out["word_data"], context["sum1"], context["sum2"],
-                               context["check_match"], out["frame_close"], out["frame_confirmed"])
-        context.update({name: out[name + "_next"] for name in (
-            "fs_state", "shift_reg", "polarity", "bit_count", "miss_count", "sync_seen", "suspect_count")})
-        context.update({name: check[name + "_next"] for name in ("sum1", "sum2", "check_match")})
+        out, check = frame_side_step(context, bit, FA_LEN, sync_errs, miss_limit)
         records.append(dict(out, sum_ok=check["sum_ok"], after=dict(context)))
     channel = model.ChannelModel(settings_for(78.125, frame_len=FA_LEN), sync_errs=sync_errs, miss_limit=miss_limit)
     for index, bit in enumerate(bits):
