@@ -346,6 +346,9 @@ A          carrier_freq           FREQ_W signed  frequency integrator,          
 A          bit_phase              PHASE_W        bit NCO phase                   0
 A          bit_rate_adjust        RATE_W signed  rate integrator,                0
                                                  RATE_FRAC = 8 fraction bits
+A          bit_second_half        1              the bit's mid strobe has        0
+                                                 passed, its boundary not yet
+                                                 (5.3)
 B          acc_i, acc_q           ACC_W signed   current half-bit sums           0
 B          first_half_i           ACC_W signed   first-half I sum of the         0
                                                  current bit
@@ -374,7 +377,7 @@ D          sync_seen              1              sync word seen off the         
 D          suspect_count          SUSPECT_W = 2  consecutive suspect frames      0
 =========  =====================  =============  ==============================  =====================
 
-For 8 channels the context is 8 x 328 = 2,624 bits of flops (A 87, B 75, C 78,
+For 8 channels the context is 8 x 329 = 2,632 bits of flops (A 88, B 75, C 78,
 D 88 bits per channel).
 
 5. Datapath arithmetic (per sample, in this order)
@@ -437,13 +440,23 @@ below the default can reach; the lower end needs none.
 
    bit_sum   = bit_phase + W + (bit_rate_adjust >>> 8)        (PHASE_W + 1 bits, >= 0)
    boundary  = bit_sum[PHASE_W]                               (carry: end of a bit)
-   mid       = !bit_phase[PHASE_W-1] && bit_sum[PHASE_W-1]    (crossing the half bit)
-   bit_phase_advanced = bit_sum mod 2^PHASE_W
+   mid       = !bit_second_half && !bit_phase[PHASE_W-1] && bit_sum[PHASE_W-1]
+                                                              (crossing the half bit)
+   bit_phase_advanced       = bit_sum mod 2^PHASE_W
+   bit_second_half_advanced = mid ? 1 : boundary ? 0 : bit_second_half
 
 The increment is below 2^(PHASE_W-1), so at most one strobe per sample. The
 sample that makes the crossing is the last sample of its half-bit window. A
 "strobe" is ``mid or boundary``. The first half of a bit is the window that ends
 at ``mid``, the second half the one that ends at ``boundary``.
+
+``bit_second_half`` is set by the mid strobe and cleared by the boundary. It lets
+the timing loop retard the NCO at mid (5.8): a step may put the phase back below the
+half turn, and the flag keeps that second crossing from being a second mid, so the
+second half of the bit simply lasts longer. Both values are written with partition A
+on every sample (``bit_second_half_next = bit_second_half_advanced``). With the flag
+set and the phase below the half turn the bit has been retarded: its next strobe is
+the boundary, which clears the flag.
 
 5.4 Integrate and dump (usher_integrator)
 -----------------------------------------
@@ -456,9 +469,11 @@ at ``mid``, the second half the one that ends at ``boundary``.
    mid:         first_half_i_next = sum_i         (else first_half_i unchanged)
    boundary:    bit_sum = first_half_i + sum_i    (ACC_W + 1 bits)
 
-With the rate clamp a half window is at most ceil(2^(PHASE_W-1) / (BIT_RATE_MIN -
-512 * 2^(PHASE_W-24))) = 2,951 samples, and ACC_W holds 5,000 full-scale
-products (2^(SMP_W-1) x 5000 < 2^(ACC_W-1)), so the sums never overflow.
+With the rate clamp a first half window is at most ceil(2^(PHASE_W-1) /
+(BIT_RATE_MIN - 512 * 2^(PHASE_W-24))) = 2,951 samples and a second half window,
+which a retarding step at mid can lengthen to a whole turn of the phase (5.8), at
+most 5,902. ACC_W holds 8,191 full-scale products (2^(SMP_W-1) x 8191 <
+2^(ACC_W-1)) and bit_sum 16,383, so the sums never overflow.
 
 5.5 AGC (usher_agc)
 -------------------
@@ -597,14 +612,19 @@ boundary. On ``mid``::
    timing_error     = abs_i - prev_abs_i                          (TED_W = 13 bits signed)
    bit_step         = (timing_error <<< TED_SHIFT) >>> bit_kp
    bit_rate_step    = (timing_error <<< TED_SHIFT) >>> bit_ki
-   bit_phase_next   = clamp(bit_phase_advanced + bit_step, 2^(PHASE_W-1), 2^PHASE_W - 1)
+   bit_phase_next   = clamp(bit_phase_advanced + bit_step, 0, 2^PHASE_W - 1)
    bit_rate_adjust_next = clamp(bit_rate_adjust + bit_rate_step, -RATE_LIMIT, +RATE_LIMIT)
 
 The error is abs(half after the estimated boundary) minus abs(half before it): when
 the estimate is late, the half before it spills into the next bit and loses
-magnitude on a transition, so the error is positive and the NCO is advanced. The
-clamp keeps the phase inside the second half bit so that a step never repeats
-or skips a strobe. On ``boundary``::
+magnitude on a transition, so the error is positive and the NCO is advanced; when
+it is early the error is negative and the NCO is retarded. At mid the phase has
+just crossed the half turn, so the step moves the coming boundary by up to half a
+bit either way: an advance shortens the second half of the bit, a retard puts the
+phase back below the half turn and lengthens it (``bit_second_half``, 5.3, keeps
+the second crossing from being a mid). The clamp to the phase register's range
+keeps the boundary of this bit after the mid and before the next bit's mid, so a
+step never repeats or skips a strobe. On ``boundary``::
 
    prev_abs_i_next = |norm_i|
    bit_decision    = (bit_sum >= 0)            (1 for a bit sum of zero or more)
@@ -1044,8 +1064,9 @@ usher_mixer #(SMP_W)
 
 usher_bit_nco #(PHASE_W)
    in ``bit_phase[PHASE_W]``, ``bit_rate_word[PHASE_W]``,
-   ``bit_rate_adjust[RATE_W] signed`` -> out ``bit_phase_advanced[PHASE_W]``,
-   ``mid_strobe``, ``boundary_strobe``.
+   ``bit_rate_adjust[RATE_W] signed``, ``bit_second_half`` -> out
+   ``bit_phase_advanced[PHASE_W]``, ``bit_second_half_advanced``, ``mid_strobe``,
+   ``boundary_strobe``.
 
 usher_integrator #(SMP_W)
    in ``mix_i``, ``mix_q``, ``acc_i``, ``acc_q``, ``first_half_i`` (ACC_W
