@@ -1,12 +1,14 @@
 // Bit NCO: bit-timing phase advance by the rate word plus the timing loop's rate term,
-// with the half-bit (mid) and end-of-bit (boundary) strobes (P1).
+// with the half-bit (mid) and end-of-bit (boundary) strobes and the bit's second-half flag (P1).
 module usher_bit_nco #(
     parameter PHASE_W = 24
 ) (
     bit_phase,
     bit_rate_word,
     bit_rate_adjust,
+    bit_second_half,
     bit_phase_advanced,
+    bit_second_half_advanced,
     mid_strobe,
     boundary_strobe
 );
@@ -24,7 +26,9 @@ module usher_bit_nco #(
   input [PHASE_W-1:0] bit_phase;
   input [PHASE_W-1:0] bit_rate_word;
   input signed [RATE_W-1:0] bit_rate_adjust;
+  input bit_second_half;
   output [PHASE_W-1:0] bit_phase_advanced;
+  output bit_second_half_advanced;
   output mid_strobe;
   output boundary_strobe;
 
@@ -38,7 +42,10 @@ module usher_bit_nco #(
   wire [SUM_W-1:0] phase_sum = {1'b0, bit_phase} + {1'b0, bit_rate_word} + $unsigned(rate_term);
 
   assign boundary_strobe = phase_sum[PHASE_W];
-  assign mid_strobe = !bit_phase[PHASE_W-1] && phase_sum[PHASE_W-1];
+  // A retarding timing step at mid may put the phase back below the half turn; the flag
+  // keeps its second crossing from being a second mid, so mid and boundary alternate.
+  assign mid_strobe = !bit_second_half && !bit_phase[PHASE_W-1] && phase_sum[PHASE_W-1];
   assign bit_phase_advanced = phase_sum[PHASE_W-1:0];
+  assign bit_second_half_advanced = mid_strobe ? 1'b1 : boundary_strobe ? 1'b0 : bit_second_half;
 
 endmodule

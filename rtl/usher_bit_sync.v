@@ -67,7 +67,7 @@ module usher_bit_sync #(
 
   // Filter, applied at the mid-bit strobe. The 5-level shifters, the adders and the
   // clamp compares are the long path of P7.
-  localparam signed [SUM_W-1:0] PHASE_FLOOR = 1 << (PHASE_W - 1);
+  localparam signed [SUM_W-1:0] PHASE_FLOOR = 0;
   localparam signed [SUM_W-1:0] PHASE_CEILING = (1 << PHASE_W) - 1;
   localparam signed [SUM_W-1:0] RATE_UPPER = RATE_LIMIT[SUM_W-1:0];
   localparam signed [SUM_W-1:0] RATE_LOWER = -RATE_UPPER;
@@ -76,7 +76,12 @@ module usher_bit_sync #(
   wire signed [STEP_W-1:0] phase_step = error_scaled >>> bit_kp;
   wire signed [STEP_W-1:0] rate_step = error_scaled >>> bit_ki;
 
-  // The phase stays inside the second half bit, so a step never repeats or skips a strobe
+  // At mid the phase has just crossed the half turn, so the step moves the coming boundary
+  // by up to half a bit either way: an advance shortens the second half of the bit, a
+  // retard may put the phase back below the half turn and lengthens it (the NCO's
+  // second-half flag keeps that second crossing from being a mid). The clamp to the phase
+  // register's range keeps the boundary after this mid and before the next bit's mid, so a
+  // step never repeats or skips a strobe.
   wire signed [SUM_W-1:0] phase_extended = {2'b00, bit_phase_advanced};
   wire signed [SUM_W-1:0] phase_step_extended = {phase_step[STEP_W-1], phase_step};
   wire signed [SUM_W-1:0] phase_sum = phase_extended + phase_step_extended;

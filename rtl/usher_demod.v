@@ -78,8 +78,8 @@ module usher_demod #(
   localparam P9_POS = 8;
 
   // Context partitions (specification, Context partitions), most significant field first.
-  // A: carrier_phase, carrier_freq, bit_phase, bit_rate_adjust
-  localparam A_W = PHASE_W + FREQ_W + PHASE_W + RATE_W;
+  // A: carrier_phase, carrier_freq, bit_phase, bit_rate_adjust, bit_second_half
+  localparam A_W = PHASE_W + FREQ_W + PHASE_W + RATE_W + 1;
   // B: acc_i, acc_q, first_half_i
   localparam B_W = 3 * ACC_W;
   // C: agc_code, agc_average, prev_abs_i, prev_norm_i, prev_norm_q, lock_average,
@@ -330,12 +330,16 @@ module usher_demod #(
   wire [FREQ_W-1:0] p1_carrier_freq;
   wire [PHASE_W-1:0] p1_bit_phase;
   wire [RATE_W-1:0] p1_bit_rate_adjust;
+  wire p1_bit_second_half;
 
-  assign {p1_carrier_phase, p1_carrier_freq, p1_bit_phase, p1_bit_rate_adjust} = p1_a_current;
+  assign {
+    p1_carrier_phase, p1_carrier_freq, p1_bit_phase, p1_bit_rate_adjust, p1_bit_second_half
+  } = p1_a_current;
 
   wire [PHASE_W-1:0] p1_bit_rate = bit_rate_all[p1_index*PHASE_W+:PHASE_W];
   wire [PHASE_W-1:0] p1_carrier_phase_advanced;
   wire [PHASE_W-1:0] p1_bit_phase_advanced;
+  wire p1_bit_second_half_advanced;
   wire p1_mid;
   wire p1_boundary;
   // This sample's DCO address is the phase before the advance.
@@ -362,18 +366,25 @@ module usher_demod #(
   usher_bit_nco #(
       .PHASE_W(PHASE_W)
   ) u_bit_nco (
-      .bit_phase         (p1_bit_phase),
-      .bit_rate_word     (p1_bit_rate),
-      .bit_rate_adjust   (p1_bit_rate_adjust),
-      .bit_phase_advanced(p1_bit_phase_advanced),
-      .mid_strobe        (p1_mid),
-      .boundary_strobe   (p1_boundary)
+      .bit_phase               (p1_bit_phase),
+      .bit_rate_word           (p1_bit_rate),
+      .bit_rate_adjust         (p1_bit_rate_adjust),
+      .bit_second_half         (p1_bit_second_half),
+      .bit_phase_advanced      (p1_bit_phase_advanced),
+      .bit_second_half_advanced(p1_bit_second_half_advanced),
+      .mid_strobe              (p1_mid),
+      .boundary_strobe         (p1_boundary)
   );
 
   // Loop values that travel from the A read at P1 to the A write at P7, packed as A:
-  // advanced carrier phase, carrier_freq, advanced bit phase, bit_rate_adjust.
+  // advanced carrier phase, carrier_freq, advanced bit phase, bit_rate_adjust, advanced
+  // second-half flag.
   wire [A_W-1:0] p1_a_carry = {
-    p1_carrier_phase_advanced, p1_carrier_freq, p1_bit_phase_advanced, p1_bit_rate_adjust
+    p1_carrier_phase_advanced,
+    p1_carrier_freq,
+    p1_bit_phase_advanced,
+    p1_bit_rate_adjust,
+    p1_bit_second_half_advanced
   };
 
   // ---------------------------------------------------------------------------------
@@ -803,15 +814,22 @@ module usher_demod #(
   wire [FREQ_W-1:0] p7_carrier_freq;
   wire [PHASE_W-1:0] p7_bit_phase_advanced;
   wire [RATE_W-1:0] p7_bit_rate_adjust;
+  wire p7_bit_second_half_advanced;
 
   assign {
-    p7_carrier_phase_advanced, p7_carrier_freq, p7_bit_phase_advanced, p7_bit_rate_adjust
+    p7_carrier_phase_advanced,
+    p7_carrier_freq,
+    p7_bit_phase_advanced,
+    p7_bit_rate_adjust,
+    p7_bit_second_half_advanced
   } = p7_a_carry_reg;
 
   wire [PHASE_W-1:0] p7_carrier_phase_next;
   wire [FREQ_W-1:0] p7_carrier_freq_next;
   wire [PHASE_W-1:0] p7_bit_phase_next;
   wire [RATE_W-1:0] p7_bit_rate_adjust_next;
+  // The filters do not touch the flag: a step at mid that retards the phase leaves it set.
+  wire p7_bit_second_half_next = p7_bit_second_half_advanced;
   wire [ABS_W-1:0] p7_prev_abs_i_next;
   wire p7_bit_decision;
 
@@ -942,7 +960,11 @@ module usher_demod #(
 
   assign a_write_enable = p7_valid;
   assign a_write_data = {
-    p7_carrier_phase_next, p7_carrier_freq_next, p7_bit_phase_next, p7_bit_rate_adjust_next
+    p7_carrier_phase_next,
+    p7_carrier_freq_next,
+    p7_bit_phase_next,
+    p7_bit_rate_adjust_next,
+    p7_bit_second_half_next
   };
   assign c_write_enable = p7_valid && (p7_strobe || p7_restart_reg);
   assign c_write_data = {
