@@ -5,7 +5,7 @@ module usher_loop_probe #(
     parameter integer CH_W = 3,
     parameter integer PHASE_W = 24,
     parameter integer ACC_W = 25,
-    parameter integer A_W = 87,
+    parameter integer A_W = 88,
     parameter integer C_W = 78
 ) (
     input wire                      clk,
@@ -57,8 +57,9 @@ module usher_loop_probe #(
 
   wire [PHASE_W-1:0] carrier_phase_next = a_write_data[A_W-1-:PHASE_W];
   wire signed [FREQ_W-1:0] carrier_freq_next = a_write_data[A_W-PHASE_W-1-:FREQ_W];
-  wire [PHASE_W-1:0] bit_phase_next = a_write_data[RATE_W+PHASE_W-1-:PHASE_W];
-  wire signed [RATE_W-1:0] bit_rate_adjust_next = a_write_data[RATE_W-1:0];
+  // Partition A ends with the 1-bit bit_second_half, below bit_rate_adjust.
+  wire [PHASE_W-1:0] bit_phase_next = a_write_data[RATE_W+PHASE_W-:PHASE_W];
+  wire signed [RATE_W-1:0] bit_rate_adjust_next = a_write_data[RATE_W:1];
   // Partition C in the order of the specification's context table: agc_code (8),
   // agc_average (18), prev_abs_i (11), prev_norm_i and prev_norm_q (12 each),
   // lock_average (16), carrier_lock (1).
