@@ -7,7 +7,9 @@ a unit test: a module-based testbench (``tests/unit/<unit>/tb_<unit>.sv``) that 
 vector file, and a generator (``tests/unit/<unit>/gen_<unit>.py``) that writes that file
 into ``build/unit_dp/`` at test time. Expected values come from the receiver model
 (``tests/model/usher_model.py``); the DCO table entries also come from floating point in
-the generator, independent of the model. The RTL is never asked for an expected value.
+the generator, independent of the model; the bit NCO's outputs and the bit synchronizer's
+phase at mid come from the equations of sections 5.3 and 5.8 written out in their
+generators. The RTL is never asked for an expected value.
 
 .. contents::
    :local:
@@ -93,9 +95,16 @@ usher_mixer (seeds *mixer*, *mixer-ties*)
 usher_bit_nco (seeds *bit-nco*, *bit-nco-crossing*)
    For BIT_RATE_MIN, BIT_RATE_MAX and words between, and rate adjustments 0, +-1,
    +-255..257, +-RATE_LIMIT and the extremes of RATE_W: phases landing one below, on and
-   one past the half-bit crossing and the carry, and phases already past the half; 2,000
-   random phases within one step before a crossing; 5,000 random. The generator checks
-   that no vector makes two strobes.
+   one past the half-bit crossing and the carry, and phases already past the half, each
+   with bit_second_half 0 and 1. The second-half flag, for those five words with
+   adjustments 0 and +-RATE_LIMIT: a mid sets it; with the flag set, a crossing
+   of the half turn from below (the bit retarded at mid) is no mid and keeps the flag,
+   landing one below, on and one past the half turn; the flag held at phases 0, one
+   increment, a quarter turn and just before the crossing; the carry clears it. 2,000
+   random phases within one step before a crossing; 5,000 random; the flag at random in
+   both. The generator checks that no vector makes two strobes and that every flag case
+   (set by mid, cleared by the boundary, crossing without mid, held on both sides of the
+   half turn, 0 held in the first half) is met.
 
 usher_integrator (seeds *integrator*, *integrator-chain*)
    Independent vectors: sample and sum extremes (sums chosen so that one more product
@@ -155,11 +164,20 @@ usher_costas_loop (seeds *costas-loop*, *costas-clamp*, *costas-fll*)
 usher_bit_sync (seeds *bit-sync*, *bit-sync-clamp*)
    Detector: arms of both signs and magnitudes 0, 1, 2046, 2047 against previous
    magnitudes 0, 1, 2046, 2047 (errors of both signs). Filter on a mid strobe: every
-   proportional and every integral shift 0..31; the bit phase sum on, inside and beyond
-   2^(PHASE_W-1) and 2^PHASE_W - 1; the rate sum on, inside and beyond +-RATE_LIMIT;
-   500 random vectors near each clamp. On a boundary strobe prev_abs_i takes the new
-   magnitude while phase and rate pass; without a strobe everything passes. Decision at
-   bit sums 0, -1, +-1, +-2 and both ends of ACC_W + 1 bits. 6,000 random.
+   proportional and every integral shift 0..31; for errors +-2047, +-7 and +-1 at every
+   proportional shift, the bit phase sum on, inside and beyond both ends of the clamp, 0
+   and 2^PHASE_W - 1, and one below, on and one above the half turn (a retard that puts
+   the phase back below it is not clamped), and steps from phases 0, the half turn, the
+   half turn plus the largest increment less one and 2^PHASE_W - 1; among them the
+   largest advance (error 2047, shift 0) clamped at 2^PHASE_W - 1 and the largest retard
+   (error -2047, shift 0) from the half turn, which leaves 2^(PHASE_W-12); 500 random
+   phases near the half turn and near 2^PHASE_W - 1; 500 random retarding steps from the
+   phases a mid leaves (the half turn plus less than one increment) and 200 from phases
+   below 2^(PHASE_W-4), where the floor acts; the rate sum on, inside and beyond
+   +-RATE_LIMIT with 500 random vectors near it. On a boundary strobe prev_abs_i takes
+   the new magnitude while phase and rate pass; without a strobe everything passes.
+   Decision at bit sums 0, -1, +-1, +-2 and both ends of ACC_W + 1 bits. 6,000 random.
+   The generator checks that each of these clamp and half-turn cases is met.
 
 Not covered, and why
 ====================
@@ -170,13 +188,27 @@ Not covered, and why
   the frequency-aid and lock-detector inputs stay in +-2047 too; AGC gain codes above
   AGC_CODE_MAX (shifts 25..31 at the defaults); an AGC average above 4094 << 6 or a lock
   average outside +-2047 << 4 (each average moves towards a value inside that range); a
-  carrier frequency or a rate adjustment outside its clamp range; a bit phase below
-  2^(PHASE_W-1) on a mid strobe; a bit-rate word of 0 (section 5.5 defines msb only for
-  a set bit, and the configuration check rejects the word).
+  carrier frequency or a rate adjustment outside its clamp range; a bit-rate word of 0
+  (section 5.5 defines msb only for a set bit, and the configuration check rejects the
+  word).
+* One input outside what the pipeline gives is driven on purpose: the bit synchronizer's
+  filter sees phases below the half turn on a mid strobe. At mid the pipeline's phase is
+  at least 2^(PHASE_W-1) and the largest retard is 2047 x 2^(PHASE_W-12), so the phase
+  stays at 2^(PHASE_W-12) or more and the floor 0 of the clamp is reached only from those
+  phases; the unit test checks the clamp of 5.8 over the whole phase range.
 * With the default widths, normalization cannot saturate at the largest codes: there
   the dump extremes are the corner (the generator requires the edges only where the
   dump range reaches them). The lower clamp of the initial code (0) is reached only with
   SMP_W = 8, so only unit_agc_smp8_pw20 checks it; the upper clamp is not reached there.
 * Parameter variants run in Verilator only; Icarus runs the default parameters.
 * No bound SystemVerilog checker is attached to these units; ``--assert`` is on but
-  checks no unit property here.
+  checks no unit property here. In usher_demod, ``usher_bit_timing_checker`` (bound by
+  ``tests/checkers/usher_bind_datapath.sv``, Verilator top-level and loopback builds)
+  checks the bit NCO and the timing filter in the pipeline: at P1 no mid with
+  bit_second_half set, at most one strobe, bit_second_half_advanced by its equation, the
+  phase below the half turn while the flag is 0, phase and flag 0 on a restart sample;
+  at P7 the phase written is known, at mid the clamp of 5.8 of the advanced phase plus
+  the step and otherwise the advanced phase; per channel, from its restart sample on and
+  in the checker's own state, strobes alternating mid, boundary, mid, the phase each
+  sample reads at P1 equal to the one its channel's previous sample wrote at P7, and the
+  flag it reads equal to the one the channel's strobes give.

@@ -1,5 +1,6 @@
 // Binds the cover checkers of make coverage into usher_demod, usher_issue, usher_cfg_store
-// and the frame-sync unit bench; a build without one of those modules leaves its bind unused.
+// and the frame-sync and bit-synchronizer unit benches; a build without one of those modules
+// leaves its bind unused.
 bind usher_demod usher_cover_frame_sync u_cover_frame_sync (
     .clk                  (clk),
     .rst                  (rst),
@@ -33,30 +34,80 @@ bind tb_frame_sync usher_cover_frame_sync u_cover_frame_sync (
 );
 
 bind usher_demod usher_cover_demod #(
-    .CHANNELS(CHANNELS)
+    .CHANNELS(CHANNELS),
+    .PHASE_W (PHASE_W)
 ) u_cover_demod (
-    .clk              (clk),
-    .rst              (rst),
-    .agc_valid        (p6_valid),
-    .agc_strobe       (p6_strobe),
-    .agc_code         (p6_agc_code),
-    .agc_code_next    (p6_agc_code_next),
-    .carrier_lock     (p6_carrier_lock),
-    .carrier_lock_next(p6_carrier_lock_next),
-    .bad_channel      (bad_channel),
-    .overrun          (overrun),
-    .cfg_hold         (cfg_hold),
-    .cfg_hold_channel (cfg_hold_channel),
-    .cfg_apply_allowed(cfg_apply_allowed),
-    .stage_valid      (stage_valid),
-    .stage_channel    (stage_channel),
-    .m_frm_valid      (m_frm_valid),
-    .m_frm_ready      (m_frm_ready),
-    .m_frm_first      (m_frm_first),
-    .m_frm_last       (m_frm_last),
-    .m_sts_valid      (m_sts_valid),
-    .m_sts_ready      (m_sts_ready),
-    .m_sts_dropped    (m_sts_dropped)
+    .clk                      (clk),
+    .rst                      (rst),
+    .agc_valid                (p6_valid),
+    .agc_strobe               (p6_strobe),
+    .agc_code                 (p6_agc_code),
+    .agc_code_next            (p6_agc_code_next),
+    .carrier_lock             (p6_carrier_lock),
+    .carrier_lock_next        (p6_carrier_lock_next),
+    .bad_channel              (bad_channel),
+    .overrun                  (overrun),
+    .cfg_hold                 (cfg_hold),
+    .cfg_hold_channel         (cfg_hold_channel),
+    .cfg_apply_allowed        (cfg_apply_allowed),
+    .stage_valid              (stage_valid),
+    .stage_channel            (stage_channel),
+    .m_frm_valid              (m_frm_valid),
+    .m_frm_ready              (m_frm_ready),
+    .m_frm_first              (m_frm_first),
+    .m_frm_last               (m_frm_last),
+    .m_sts_valid              (m_sts_valid),
+    .m_sts_ready              (m_sts_ready),
+    .m_sts_dropped            (m_sts_dropped),
+    .nco_valid                (stage_valid[0]),
+    .nco_bit_phase            (p1_bit_phase),
+    .nco_bit_second_half      (p1_bit_second_half),
+    .timing_valid             (stage_valid[6]),
+    .timing_mid               (p7_mid_reg),
+    .timing_error             (p7_timing_error_reg),
+    .timing_bit_kp            (p7_bit_kp_reg),
+    .timing_bit_phase_advanced(p7_bit_phase_advanced),
+    .timing_bit_phase_next    (p7_bit_phase_next)
+);
+
+// The bit synchronizer bench drives the timing filter with phases below the half turn at
+// mid, which the pipeline never gives, so it alone reaches the floor of the phase clamp
+// (cp_bit_phase_clamp_zero); the module's other inputs are held inactive here.
+bind tb_bit_sync usher_cover_demod #(
+    .CHANNELS(1),
+    .PHASE_W (PHASE_W)
+) u_cover_demod (
+    .clk                      (clk),
+    .rst                      (1'b0),
+    .agc_valid                (1'b0),
+    .agc_strobe               (1'b0),
+    .agc_code                 (8'd0),
+    .agc_code_next            (8'd0),
+    .carrier_lock             (1'b0),
+    .carrier_lock_next        (1'b0),
+    .bad_channel              (1'b0),
+    .overrun                  (1'b0),
+    .cfg_hold                 (1'b0),
+    .cfg_hold_channel         (4'd0),
+    .cfg_apply_allowed        (1'b0),
+    .stage_valid              (9'd0),
+    .stage_channel            (36'd0),
+    .m_frm_valid              (1'b0),
+    .m_frm_ready              (1'b0),
+    .m_frm_first              (1'b0),
+    .m_frm_last               (1'b0),
+    .m_sts_valid              (1'b0),
+    .m_sts_ready              (1'b0),
+    .m_sts_dropped            (8'd0),
+    .nco_valid                (1'b0),
+    .nco_bit_phase            ({PHASE_W{1'b0}}),
+    .nco_bit_second_half      (1'b0),
+    .timing_valid             (1'b1),
+    .timing_mid               (mid_strobe),
+    .timing_error             (filter_timing_error),
+    .timing_bit_kp            (bit_kp),
+    .timing_bit_phase_advanced(bit_phase_advanced),
+    .timing_bit_phase_next    (bit_phase_next)
 );
 
 bind usher_issue usher_cover_issue u_cover_issue (
