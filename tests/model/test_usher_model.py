@@ -125,16 +125,17 @@ def _():
 @check("bit NCO: mid on the half crossing, boundary on the carry, one strobe per sample at most")
 def _():
     half, full = 1 << 23, 1 << 24
-    assert model.bit_nco(half - 10, 10, 0) == (half, 1, 0)
-    assert model.bit_nco(half - 11, 10, 0) == (half - 1, 0, 0)
-    assert model.bit_nco(full - 10, 10, 0) == (0, 0, 1)
-    assert model.bit_nco(full - 11, 10, 0) == (full - 1, 0, 0)
-    assert model.bit_nco(half - 5, 10, -256 * 5) == (half, 1, 0)   # adjust >>> 8 = -5
-    assert model.bit_nco(half - 5, 10, -1) == (half + 4, 1, 0)       # -1 >>> 8 = -1
+    # (bit_phase_advanced, mid, boundary, bit_second_half_advanced), flag clear before the mid
+    assert model.bit_nco(half - 10, 10, 0) == (half, 1, 0, 1)
+    assert model.bit_nco(half - 11, 10, 0) == (half - 1, 0, 0, 0)
+    assert model.bit_nco(full - 10, 10, 0, bit_second_half=1) == (0, 0, 1, 0)
+    assert model.bit_nco(full - 11, 10, 0, bit_second_half=1) == (full - 1, 0, 0, 1)
+    assert model.bit_nco(half - 5, 10, -256 * 5) == (half, 1, 0, 1)   # adjust >>> 8 = -5
+    assert model.bit_nco(half - 5, 10, -1) == (half + 4, 1, 0, 1)       # -1 >>> 8 = -1
     for word in (3355, 26844, 214748):
-        phase, mids, boundaries = 0, 0, 0
+        phase, flag, mids, boundaries = 0, 0, 0, 0
         for _ in range(200000):
-            phase, mid, boundary = model.bit_nco(phase, word, 0)
+            phase, mid, boundary, flag = model.bit_nco(phase, word, 0, bit_second_half=flag)
             assert mid + boundary <= 1
             mids += mid
             boundaries += boundary
@@ -244,16 +245,21 @@ def _():
     assert model.fits_signed(2047 * 2047, model.PD_W) and model.fits_signed(-2047 * 2047, model.PD_W)
 
 
-@check("early-late gate: error sign, phase clamp to the second half, rate clamp, boundary update")
+@check("early-late gate: error sign, phase clamp to the register's range, rate clamp, boundary update")
 def _():
     half, full = 1 << 23, 1 << 24
     assert model.bit_sync_detector(-300, 200) == (300, 100)
     assert model.bit_sync_filter(100, 300, 200, 1, 0, 3, 11, half + 5, 0) == (
         half + 5 + (100 * 4096 >> 3), 100 * 4096 >> 11, 200)
-    assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, half + 5, 0) == (half, -131072, 2047)
+    # A retard at mid may put the phase back below the half turn (the floor is 0, 5.8).
+    assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, half + 5, 0) == (
+        half + 5 - 2047 * 4096, -131072, 2047)
+    assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, 8384511, 0) == (0, -131072, 2047)
+    assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, 8384512, 0) == (0, -131072, 2047)
+    assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, 8384513, 0) == (1, -131072, 2047)
     assert model.bit_sync_filter(2047, 2047, 0, 1, 0, 0, 0, full - 3, 131000) == (full - 1, 131072, 0)
     assert model.bit_sync_filter(-1, 0, 1, 1, 0, 3, 11, half + 600, 0) == (half + 600 - 512, -2, 1)
-    assert model.bit_sync_filter(-1, 0, 1, 1, 0, 3, 11, half + 5, 0) == (half, -2, 1)
+    assert model.bit_sync_filter(-1, 0, 1, 1, 0, 3, 11, half + 5, 0) == (half + 5 - 512, -2, 1)
     assert model.bit_sync_filter(55, 400, 345, 0, 1, 3, 11, 1234, -7) == (1234, -7, 400)
     assert model.bit_sync_filter(55, 400, 345, 0, 0, 3, 11, 1234, -7) == (1234, -7, 345)
     assert model.bit_decision(0) == 1 and model.bit_decision(-1) == 0

@@ -243,12 +243,20 @@ def mixer(sample, dco_sin, dco_cos, smp_w=12):
 
 
 # ---------------------------------------------------------------- 5.3 bit NCO
-def bit_nco(bit_phase, bit_rate_word, bit_rate_adjust, phase_w=24):
-    """(bit_phase_advanced, mid_strobe, boundary_strobe); at most one strobe per sample."""
+def bit_nco(bit_phase, bit_rate_word, bit_rate_adjust, phase_w=24, bit_second_half=0):
+    """(bit_phase_advanced, mid_strobe, boundary_strobe, bit_second_half_advanced); at most
+    one strobe per sample.
+
+    mid is the crossing of the half turn while bit_second_half is 0; bit_second_half is set
+    by mid and cleared by the boundary (the carry). A timing step at mid may put the phase
+    back below the half turn; with the flag set that second crossing is no mid, so the
+    bit's next strobe is its boundary and strobes alternate mid, boundary, mid, ..."""
     phase_sum = bit_phase + bit_rate_word + (bit_rate_adjust >> RATE_FRAC)
     boundary = (phase_sum >> phase_w) & 1
-    mid = int(((bit_phase >> (phase_w - 1)) & 1) == 0 and ((phase_sum >> (phase_w - 1)) & 1) == 1)
-    return phase_sum % (1 << phase_w), mid, boundary
+    mid = int(not bit_second_half and ((bit_phase >> (phase_w - 1)) & 1) == 0
+              and ((phase_sum >> (phase_w - 1)) & 1) == 1)
+    second_half_advanced = 1 if mid else 0 if boundary else int(bool(bit_second_half))
+    return phase_sum % (1 << phase_w), mid, boundary, second_half_advanced
 
 
 # ---------------------------------------------------------------- 5.4 integrate and dump
@@ -349,13 +357,19 @@ def bit_sync_detector(norm_i, prev_abs_i):
 
 def bit_sync_filter(timing_error, abs_i, prev_abs_i, mid_strobe, boundary_strobe, bit_kp, bit_ki,
                     bit_phase_advanced, bit_rate_adjust, phase_w=24):
-    """(bit_phase_next, bit_rate_adjust_next, prev_abs_i_next)."""
+    """(bit_phase_next, bit_rate_adjust_next, prev_abs_i_next).
+
+    At mid the proportional step advances or retards the NCO by up to half a bit: an
+    advance shortens the second half of the bit, a retard may put the phase back below the
+    half turn and lengthens it (bit_second_half keeps that crossing from being a mid). The
+    phase is clamped to the register's range, 0 .. 2^PHASE_W - 1."""
     if mid_strobe:
         scaled = timing_error << ted_shift(phase_w)
         bit_step = scaled >> bit_kp
         bit_rate_step = scaled >> bit_ki
-        # The clamp keeps the phase in the second half bit: a step never repeats or skips a strobe.
-        phase_next = clamp(bit_phase_advanced + bit_step, 1 << (phase_w - 1), (1 << phase_w) - 1)
+        # The clamp to the register's range keeps this bit's boundary after the mid and
+        # before the next bit's mid: a step never repeats or skips a strobe.
+        phase_next = clamp(bit_phase_advanced + bit_step, 0, (1 << phase_w) - 1)
         limit = rate_limit(phase_w)
         return phase_next, clamp(bit_rate_adjust + bit_rate_step, -limit, limit), prev_abs_i
     if boundary_strobe:
@@ -545,7 +559,7 @@ TRACE_FIELDS = ("index", "mid", "carrier_freq", "carrier_phase", "agc_code", "ag
 
 def initial_context(bit_rate_word, smp_w=12, phase_w=24):
     """Initial value of every context partition (specification 4.4), used on restart."""
-    return dict(carrier_phase=0, carrier_freq=0, bit_phase=0, bit_rate_adjust=0,
+    return dict(carrier_phase=0, carrier_freq=0, bit_phase=0, bit_rate_adjust=0, bit_second_half=0,
                 acc_i=0, acc_q=0, first_half_i=0,
                 agc_code=agc_initial(bit_rate_word, smp_w, phase_w), agc_average=AGC_AVG_INIT << AGC_AVG_FRAC,
                 prev_abs_i=0, prev_norm_i=0, prev_norm_q=0, lock_average=0, carrier_lock=0,
@@ -645,11 +659,12 @@ class ChannelModel:
                                                   ctx["lock_average"], ctx["carrier_lock"])):
                 self.trace[name].append(value)
 
-    def _loops(self, dump, mid, boundary, carrier_adv, bit_adv, index):
+    def _loops(self, dump, mid, boundary, carrier_adv, bit_adv, second_half_adv, index):
         """P5 .. P7 of one sample, in the specification's order: normalize with the current
         code; detectors on the normalized sums; AGC level, lock detector and the previous
         window (partition C, strobe only); loop filters, whose frequency aid is gated by the
-        carrier_lock read with partition C, not by this sample's update."""
+        carrier_lock read with partition C, not by this sample's update. bit_second_half is
+        written with partition A on every sample (bit_second_half_advanced)."""
         ctx, prm, cfg = self.context, self.params, self.settings
         strobe = mid or boundary
         norm_i, norm_q = agc_normalize(dump["dump_i"], dump["dump_q"], ctx["agc_code"])
@@ -664,8 +679,8 @@ class ChannelModel:
             timing_error, abs_i, ctx["prev_abs_i"], mid, boundary, cfg["bit_kp"], cfg["bit_ki"], bit_adv,
             ctx["bit_rate_adjust"], prm["phase_w"])
         ctx.update(carrier_phase=carrier_phase, carrier_freq=carrier_freq, bit_phase=bit_phase,
-                   bit_rate_adjust=bit_rate_adjust, acc_i=dump["acc_i_next"], acc_q=dump["acc_q_next"],
-                   first_half_i=dump["first_half_i_next"])
+                   bit_rate_adjust=bit_rate_adjust, bit_second_half=second_half_adv, acc_i=dump["acc_i_next"],
+                   acc_q=dump["acc_q_next"], first_half_i=dump["first_half_i_next"])
         if strobe:
             agc_code, agc_average = agc_level(norm_i, norm_q, ctx["agc_code"], ctx["agc_average"],
                                               carrier_lock, prm["smp_w"])
@@ -682,23 +697,25 @@ class ChannelModel:
         ctx, prm, cfg = self.context, self.params, self.settings
         phase_w, table_w = prm["phase_w"], prm["dco_table_w"]
         carrier_adv = dco_advance(ctx["carrier_phase"], ctx["carrier_freq"], phase_w, prm["carrier_inc"])
-        bit_adv, mid, boundary = bit_nco(ctx["bit_phase"], cfg["bit_rate"], ctx["bit_rate_adjust"], phase_w)
+        bit_adv, mid, boundary, second_half_adv = bit_nco(ctx["bit_phase"], cfg["bit_rate"],
+                                                          ctx["bit_rate_adjust"], phase_w, ctx["bit_second_half"])
         dco_sin, dco_cos = dco_lookup(table_address(ctx["carrier_phase"], phase_w, table_w), table_w)
         mix_i, mix_q = mixer(sample, dco_sin, dco_cos, prm["smp_w"])
         dump = integrator(mix_i, mix_q, ctx["acc_i"], ctx["acc_q"], ctx["first_half_i"], mid, boundary)
-        self._loops(dump, mid, boundary, carrier_adv, bit_adv, index)
+        self._loops(dump, mid, boundary, carrier_adv, bit_adv, second_half_adv, index)
 
     # ------------------------------------------------------------ fast path: one half-bit window at a time
     def _strobe(self, sample, carrier_phase, carrier_adv, bit_adv, mid, index):
         """The strobe sample of a window: the same unit functions as step(), after the
-        window's earlier samples were summed into acc_i and acc_q."""
+        window's earlier samples were summed into acc_i and acc_q. A mid sets
+        bit_second_half, a boundary clears it."""
         ctx, prm = self.context, self.params
         phase_w, table_w = prm["phase_w"], prm["dco_table_w"]
         boundary = 1 - mid
         dco_sin, dco_cos = dco_lookup(table_address(carrier_phase, phase_w, table_w), table_w)
         mix_i, mix_q = mixer(sample, dco_sin, dco_cos, prm["smp_w"])
         dump = integrator(mix_i, mix_q, ctx["acc_i"], ctx["acc_q"], ctx["first_half_i"], mid, boundary)
-        self._loops(dump, mid, boundary, carrier_adv, bit_adv, index)
+        self._loops(dump, mid, boundary, carrier_adv, bit_adv, mid, index)
 
     def run(self, samples, first_index=0, fast=True):
         """Process consecutive samples of this channel; first_index is the channel-sample
@@ -717,11 +734,16 @@ class ChannelModel:
         position, total = 0, len(samples)
         while position < total:
             # The loop terms change only at strobes, so both steps are constant in a window,
-            # including the floors of bit_rate_adjust >>> 8 and carrier_freq >>> 8.
+            # including the floors of bit_rate_adjust >>> 8 and carrier_freq >>> 8, and so is
+            # bit_second_half (written back unchanged between strobes).
             bit_step = cfg["bit_rate"] + (ctx["bit_rate_adjust"] >> RATE_FRAC)
             carrier_step = prm["carrier_inc"] + (ctx["carrier_freq"] >> FREQ_FRAC)
             bit_phase = ctx["bit_phase"]
-            target = half_turn if bit_phase < half_turn else 2 * half_turn
+            # The next strobe is a mid only before the bit's mid (flag clear) below the half
+            # turn; after a mid it is the boundary, also when a retarding step put the phase
+            # back below the half turn.
+            next_is_mid = not ctx["bit_second_half"] and bit_phase < half_turn
+            target = half_turn if next_is_mid else 2 * half_turn
             # Offset of the first sample whose advanced bit phase reaches the target.
             strobe_offset = (target - bit_phase - 1) // bit_step
             has_strobe = position + strobe_offset < total
@@ -743,7 +765,7 @@ class ChannelModel:
                 break
             last_phase = (carrier_phase + carrier_step * summed) & phase_mask
             self._strobe(int(samples[position + summed]), last_phase, (last_phase + carrier_step) & phase_mask,
-                         (bit_phase + bit_step * count) & phase_mask, int(target == half_turn),
+                         (bit_phase + bit_step * count) & phase_mask, int(next_is_mid),
                          first_index + position + summed)
             position += count
 
