@@ -1078,9 +1078,12 @@ def _():
 
 
 # ---------------------------------------------------------------- channel model
-def compare_paths(samples, settings, chunks):
+def compare_paths(samples, settings, chunks, **fields):
+    """Both paths over the same chunks; with fields, both start from that directed context."""
     fast = model.ChannelModel(settings, trace=True)
     slow = model.ChannelModel(settings, trace=True)
+    fast.context.update(fields)
+    slow.context.update(fields)
     start = 0
     for end in chunks + [len(samples)]:
         fast.run(samples[start:end], start, fast=True)
@@ -1114,6 +1117,279 @@ def _():
     samples = bpsk(bits, 78.125, 600, offset_hz=150.0, sigma=200.0, seed=2)
     fast = compare_paths(samples, settings_for(78.125, frame_len=4), [1000, 1001, 25000])
     assert fast.frames and all(f["words"] == payload and f["sum_ok"] for f in fast.frames)
+
+
+# ---------------------------------------------------------------- timing step at mid (5.3, 5.4, 5.8)
+HALF_TURN = 1 << 23
+FULL_TURN = 1 << 24
+
+
+def gated_carrier(n_bits, samples_per_bit, amplitude, seed, gate="second"):
+    """A 1 MHz carrier with random data signs that is on only in the second half of each
+    nominal bit (gate "second") or only in the first (gate "first"). From a restart the
+    receiver's first half windows see little and its second halves much, so the early-late
+    gate gives large negative errors: retarding steps at mid."""
+    rng = np.random.default_rng(seed)
+    n = np.arange(int(n_bits * samples_per_bit))
+    signs = 2 * rng.integers(0, 2, n_bits + 1) - 1
+    position = n / samples_per_bit
+    on = (position % 1.0) >= 0.5 if gate == "second" else (position % 1.0) < 0.5
+    wave = amplitude * signs[position.astype(np.int64)] * on * np.cos(2 * np.pi * 0.2 * n)
+    return np.clip(np.rint(wave), -2048, 2047).astype(np.int64)
+
+
+def mid_records(channel):
+    """(index, bit_phase after the update) of every mid strobe of a traced channel."""
+    trace = channel.trace
+    return [(index, phase) for index, mid, phase in zip(trace["index"], trace["mid"], trace["bit_phase"]) if mid]
+
+
+def retarded_mids(channel):
+    """Mid strobes whose timing step put the phase back below the half turn."""
+    return [(index, phase) for index, phase in mid_records(channel) if phase < HALF_TURN]
+
+
+def retard_chunks(channel, samples_per_bit, limit=3):
+    """Chunk ends inside lengthened second halves: right after a retarded mid, one sample
+    later and half a bit later, so that run() restarts with the flag set below the half turn."""
+    chunks = set()
+    for index, _ in retarded_mids(channel)[:limit]:
+        chunks.update((index + 1, index + 2, index + 1 + int(samples_per_bit / 2)))
+    return sorted(chunks)
+
+
+def directed_context(channel, **fields):
+    channel.context.update(fields)
+    return channel
+
+
+def deepest_retard_case(bit_rate, bit_kp=0, bit_ki=13, tail=7000, tail_input="aligned"):
+    """The deepest retard a channel can make, from a directed context: the mid sample gives
+    bit_phase_advanced = 2^(PHASE_W-1) exactly, the first half summed to 0 (abs_i = 0)
+    against prev_abs_i = 2047, so timing_error = -2047, bit_kp = 0 and the rate adjust at
+    -RATE_LIMIT. The phase after the step is 2^(PHASE_W-1) - 2047 * 2^TED_SHIFT = 4096, the
+    nearest to the clamp at 0 any channel can come. After the mid each sample is full scale
+    with the sign of the DCO cosine it meets (tail_input "aligned"), so the lengthened second
+    half sums the largest products it can; "zero" feeds zeros. Returns (samples, settings,
+    context fields)."""
+    settings = dict(settings_for(5000, frame_len=2), bit_rate=bit_rate, bit_kp=bit_kp, bit_ki=bit_ki)
+    limit = model.rate_limit()
+    step = bit_rate + (-limit >> model.RATE_FRAC)
+    fields = dict(bit_phase=HALF_TURN - step, bit_rate_adjust=-limit, prev_abs_i=2047, bit_second_half=0)
+    # The DCO's own phases after the mid (no strobe changes the carrier until the boundary).
+    probe = directed_context(model.ChannelModel(settings), **fields)
+    samples = [0]
+    probe.step(0, 0)
+    for index in range(1, tail + 1):
+        dco_sin, dco_cos = model.dco_lookup(model.table_address(probe.context["carrier_phase"]))
+        sample = (2047 if dco_cos >= 0 else -2048) if tail_input == "aligned" else 0
+        samples.append(sample)
+        probe.step(sample, index)
+    return np.asarray(samples, dtype=np.int64), settings, fields
+
+
+@check("timing step at mid: fast and per-sample paths agree on links with retarding steps below the half turn")
+def _():
+    total_retards = 0
+    # Gated carriers from a restart: large negative timing errors at 8 and 64 kbit/s,
+    # bit_kp 0 to 2; chunks cut inside the lengthened second halves.
+    for samples_per_bit, bit_kp, seed in ((78.125, 0, 1), (78.125, 1, 2), (625, 0, 3), (156.25, 2, 4)):
+        samples = gated_carrier(120, samples_per_bit, 1500, seed)
+        settings = dict(settings_for(samples_per_bit, frame_len=2), bit_kp=bit_kp)
+        slow = model.run_channel(samples, settings, fast=False, trace=True)
+        retards = retarded_mids(slow)
+        assert len(retards) >= 10, (samples_per_bit, bit_kp, len(retards))
+        total_retards += len(retards)
+        compare_paths(samples, settings, retard_chunks(slow, samples_per_bit))
+    # The issue's case: 1 kbit/s, timing phase 0.55 bit, +200 Hz, 12 dB, the table row.
+    line = [int(b) for b in np.random.default_rng(25).integers(0, 2, 45)]
+    amplitude = math.sqrt(4 * 500.0 ** 2 * 10 ** 1.2 / 5000)
+    samples = bpsk(line, 5000, amplitude, offset_hz=200.0, phase=2.0, timing=0.55, sigma=500.0, seed=25)
+    settings = settings_for(5000, frame_len=2)
+    slow = model.run_channel(samples, settings, fast=False, trace=True)
+    assert len(retarded_mids(slow)) >= 10, len(retarded_mids(slow))
+    total_retards += len(retarded_mids(slow))
+    compare_paths(samples, settings, retard_chunks(slow, 5000))
+    # The deepest retard (phase 4096 after the step) at the slowest legal rate, with chunks
+    # at the mid, inside the 5,900-sample second half and at its boundary.
+    samples, settings, fields = deepest_retard_case(model.bit_rate_min())
+    fast = compare_paths(samples, settings, [1, 2, 3000, 5900, 5901], **fields)
+    assert mid_records(fast)[0] == (0, 4096)
+    # A step that saturates at the top of the range: a first half summed far above the AGC
+    # band (norm_i at 2047) against prev_abs_i = 0 at 64 kbit/s; the next sample is the boundary.
+    settings = dict(settings_for(78.125, frame_len=2), bit_kp=0)
+    fields = dict(bit_phase=HALF_TURN - settings["bit_rate"] + 100000, acc_i=1 << 20, prev_abs_i=0,
+                  bit_second_half=0)
+    fast = compare_paths(gated_carrier(40, 78.125, 1500, 9), settings, [1, 2], **fields)
+    assert mid_records(fast)[0] == (0, FULL_TURN - 1)
+    assert fast.trace["mid"][1] == 0 and fast.trace["index"][1] == 1
+    assert total_retards >= 50, total_retards
+
+
+@check("timing step at mid: strobes strictly alternate mid, boundary, mid, ... from a restart")
+def _():
+    links = []
+    for samples_per_bit, bit_kp, seed, gate in ((78.125, 0, 5, "second"), (78.125, 0, 6, "first"),
+                                                (625, 1, 7, "second"), (5000, 0, 8, "second")):
+        settings = dict(settings_for(samples_per_bit, frame_len=2), bit_kp=bit_kp)
+        n_bits = 60 if samples_per_bit > 1000 else 200
+        links.append((gated_carrier(n_bits, samples_per_bit, 1500, seed, gate), settings))
+    rng = np.random.default_rng(12)
+    for _ in range(6):
+        word = int(rng.integers(model.bit_rate_min(), model.bit_rate_max() + 1))
+        settings = dict(settings_for(2 ** 24 / word, frame_len=2), bit_rate=word, bit_kp=int(rng.integers(0, 3)))
+        links.append((rng.integers(-2048, 2048, 40000), settings))
+    retards = 0
+    for samples, settings in links:
+        channel = model.run_channel(samples, settings, trace=True)
+        mids = list(channel.trace["mid"])
+        assert len(mids) >= 20
+        assert mids == [1 - k % 2 for k in range(len(mids))], settings
+        boundaries = [index for index, mid in zip(channel.trace["index"], mids) if not mid]
+        assert [index for index, _, _ in channel.bits] == boundaries
+        retards += len(retarded_mids(channel))
+        # bit_second_half after the last sample: set exactly when the last strobe was a mid
+        assert channel.context["bit_second_half"] == mids[-1]
+    assert retards >= 50, retards
+    # Per sample: the flag is set by mid, cleared by the boundary and held in between; with
+    # the flag set and the phase below the half turn (a retarded bit) no sample strobes, also
+    # the one that crosses the half turn again.
+    samples, settings = links[0]
+    channel = model.ChannelModel(settings, trace=True)
+    flag, held_below, recrossed = 0, 0, 0
+    for index, sample in enumerate(samples[:8000].tolist()):
+        phase_before, flag_before = channel.context["bit_phase"], channel.context["bit_second_half"]
+        strobes = len(channel.trace["index"])
+        channel.step(sample, index)
+        if len(channel.trace["index"]) > strobes:
+            mid = channel.trace["mid"][-1]
+            assert mid == (1 - flag_before), index
+            flag = mid
+        if flag_before and phase_before < HALF_TURN:
+            held_below += 1
+            recrossed += channel.context["bit_phase"] >= HALF_TURN
+            assert len(channel.trace["index"]) == strobes, index
+        assert channel.context["bit_second_half"] == flag, index
+    assert held_below > 50 and recrossed >= 3, (held_below, recrossed)
+
+
+@check("bit NCO flag equations (5.3): mid needs the flag clear, mid sets it, the boundary clears it, else held")
+def _():
+    half, full, word = HALF_TURN, FULL_TURN, 1000
+    cases = [  # (bit_phase, bit_second_half) -> (advanced, mid, boundary, bit_second_half_advanced)
+        ((half - 1000, 0), (half, 1, 0, 1)),            # crossing with the flag clear: mid, sets it
+        ((half - 1001, 0), (half - 1, 0, 0, 0)),        # no crossing: held clear
+        ((half - 1000, 1), (half, 0, 0, 1)),            # a retarded bit crosses again: no mid, held
+        ((half - 1001, 1), (half - 1, 0, 0, 1)),        # retarded, below the half turn: held set
+        ((4096, 1), (5096, 0, 0, 1)),                   # the deepest retard: held set
+        ((half + 5, 1), (half + 1005, 0, 0, 1)),        # second half: held set
+        ((full - 1000, 1), (0, 0, 1, 0)),               # carry: boundary, clears it
+        ((full - 1, 1), (999, 0, 1, 0)),                # after a step clamped at the top
+        ((full - 1001, 1), (full - 1, 0, 0, 1)),        # just before the carry: held
+        ((full - 1000, 0), (0, 0, 1, 0)),               # carry with the flag clear: boundary, stays clear
+        ((half, 0), (half + 1000, 0, 0, 0)),            # at or above the half turn, flag clear: no mid
+        ((0, 0), (1000, 0, 0, 0)),                      # restart: phase 0, flag 0
+    ]
+    for (phase, flag), expected in cases:
+        assert model.bit_nco(phase, word, 0, bit_second_half=flag) == expected, (phase, flag)
+    # The same equations against comparisons, for every PHASE_W the block takes
+    rng = np.random.default_rng(53)
+    for phase_w in (20, 24, 28):
+        modulus, mid_turn = 1 << phase_w, 1 << (phase_w - 1)
+        limit = model.rate_limit(phase_w)
+        for _ in range(4000):
+            word = int(rng.integers(model.bit_rate_min(phase_w), model.bit_rate_max(phase_w) + 1))
+            adjust = int(rng.integers(-limit, limit + 1))
+            step = word + (adjust >> model.RATE_FRAC)
+            phase = int(rng.choice([rng.integers(0, modulus), (mid_turn - rng.integers(0, step + 1)) % modulus,
+                                    (modulus - rng.integers(0, step + 1)) % modulus]))
+            flag = int(rng.integers(0, 2))
+            total = phase + step
+            mid = int(flag == 0 and phase < mid_turn <= total)
+            boundary = int(total >= modulus)
+            flag_next = 1 if mid else (0 if boundary else flag)
+            assert model.bit_nco(phase, word, adjust, phase_w, flag) == (total % modulus, mid, boundary, flag_next)
+    # The clamp at 0 of 5.8 cannot act in a channel: at mid bit_phase_advanced >= 2^(PHASE_W-1)
+    # and the largest retard is 2047 * 2^TED_SHIFT, so the phase stays >= 2^(PHASE_W-12) > 0.
+    for phase_w in range(20, 29):
+        deepest = (1 << (phase_w - 1)) - (model.NORM_MAX << model.ted_shift(phase_w))
+        assert deepest == 1 << (phase_w - 12) > 0, phase_w
+        assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, 1 << (phase_w - 1), 0, phase_w)[0] == deepest
+        assert model.bit_sync_filter(-2047, 0, 2047, 1, 0, 0, 0, deepest - 1, 0, phase_w)[0] == 0
+    # In a channel: a retard below the half turn sets the flag, the phase crosses the half
+    # turn again without a strobe, and the next strobe is the boundary.
+    samples, settings, fields = deepest_retard_case(26844, tail=2000, tail_input="zero")
+    channel = directed_context(model.ChannelModel(settings, trace=True), **fields)
+    channel.step(int(samples[0]), 0)
+    assert channel.trace["mid"] == [1] and channel.context["bit_phase"] == 4096
+    assert channel.context["bit_second_half"] == 1
+    step = settings["bit_rate"] - 512
+    crossing = -(-(HALF_TURN - 4096) // step)
+    for index in range(1, crossing + 1):
+        channel.step(0, index)
+    assert channel.context["bit_phase"] >= HALF_TURN and len(channel.trace["mid"]) == 1
+    assert channel.context["bit_second_half"] == 1
+    boundary = -(-(FULL_TURN - 4096) // step)
+    for index in range(crossing + 1, boundary + 2):
+        channel.step(0, index)
+    assert channel.trace["mid"] == [1, 0] and channel.trace["index"] == [0, boundary]
+    assert channel.context["bit_second_half"] == 0 and len(channel.bits) == 1
+
+
+@check("timing step at mid: the longest second half window at the slowest bit_rate is within 5,902 samples")
+def _():
+    rate_min = model.bit_rate_min()
+    slowest = rate_min - (model.rate_limit() >> model.RATE_FRAC)
+    # The specification's bound: a whole turn of the phase at the slowest increment (5.4)
+    bound = -(-FULL_TURN // slowest)
+    assert (rate_min, slowest, bound) == (3355, 2843, 5902)
+    assert -(-HALF_TURN // slowest) == 2951
+    # The longest a channel can reach: from the deepest retard (phase 4096) to the carry
+    longest = -(-(FULL_TURN - 4096) // slowest)
+    assert longest == 5900 <= bound
+    samples, settings, fields = deepest_retard_case(rate_min)
+    for fast in (True, False):
+        channel = directed_context(model.ChannelModel(settings, trace=True), **fields)
+        acc_w = model.acc_w()
+        if fast:
+            channel.run(samples, 0, fast=True)
+        else:
+            for index, sample in enumerate(samples.tolist()):
+                channel.step(sample, index)
+                assert model.fits_signed(channel.context["acc_i"], acc_w)
+                assert model.fits_signed(channel.context["acc_q"], acc_w)
+        trace = channel.trace
+        assert trace["mid"][:2] == [1, 0] and trace["index"][0] == 0
+        window = trace["index"][1] - trace["index"][0]
+        assert window == longest, window
+    # The window summed the largest products the input can make at the DCO's phases (about
+    # 2047 * 2 / pi a sample): the sums stay inside ACC_W and bit_sum inside ACC_W + 1, which
+    # hold 8,191 and 16,383 full-scale products (5.4)
+    probe = directed_context(model.ChannelModel(settings), **fields)
+    dumps = []
+    plain = model.integrator
+
+    def recording(*args):
+        out = plain(*args)
+        if args[-1]:
+            dumps.append(out)
+        return out
+
+    model.integrator = recording
+    try:
+        for index, sample in enumerate(samples[:longest + 1].tolist()):
+            probe.step(sample, index)
+    finally:
+        model.integrator = plain
+    assert len(dumps) == 1 and abs(dumps[0]["dump_i"]) > 1250 * longest, dumps
+    assert model.fits_signed(dumps[0]["dump_i"], model.acc_w())
+    assert model.fits_signed(dumps[0]["bit_sum"], model.acc_w() + 1)
+    assert (2 ** 11) * 8191 < 2 ** 24 and (2 ** 11) * 16383 < 2 ** 25
+    # Over the other phase widths the deepest retard's window also stays within a whole turn
+    for phase_w in range(20, 29):
+        slowest = model.bit_rate_min(phase_w) - (model.rate_limit(phase_w) >> model.RATE_FRAC)
+        reach = -(-((1 << phase_w) - (1 << (phase_w - 12))) // slowest)
+        assert reach <= -(-(1 << phase_w) // slowest) <= 8191, phase_w
 
 
 @check("acquisition on clean BPSK at 1, 8 and 64 kbit/s with +-200 Hz, both polarities")
