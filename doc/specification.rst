@@ -624,7 +624,11 @@ bit either way: an advance shortens the second half of the bit, a retard puts th
 phase back below the half turn and lengthens it (``bit_second_half``, 5.3, keeps
 the second crossing from being a mid). The clamp to the phase register's range
 keeps the boundary of this bit after the mid and before the next bit's mid, so a
-step never repeats or skips a strobe. On ``boundary``::
+step never repeats or skips a strobe. In a channel only its upper bound acts: at mid
+bit_phase_advanced is at least 2^(PHASE_W-1) and a step retards by at most
+2047 x 2^TED_SHIFT = 2^(PHASE_W-1) - 2^(PHASE_W-12), so the phase stays at or above
+2^(PHASE_W-12); the lower bound keeps the unit's result defined for any input. On
+``boundary``::
 
    prev_abs_i_next = |norm_i|
    bit_decision    = (bit_sum >= 0)            (1 for a bit sum of zero or more)
