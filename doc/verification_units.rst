@@ -7,9 +7,10 @@ a unit test: a module-based testbench (``tests/unit/<unit>/tb_<unit>.sv``) that 
 vector file, and a generator (``tests/unit/<unit>/gen_<unit>.py``) that writes that file
 into ``build/unit_dp/`` at test time. Expected values come from the receiver model
 (``tests/model/usher_model.py``); the DCO table entries also come from floating point in
-the generator, independent of the model; the bit NCO's outputs and the bit synchronizer's
-phase at mid come from the equations of sections 5.3 and 5.8 written out in their
-generators. The RTL is never asked for an expected value.
+the generator, independent of the model, and the generators of the bit NCO and the bit
+synchronizer write out the equations of sections 5.3 and 5.8 (the second-half flag, the
+phase clamp at mid) and stop where the model differs from them. The RTL is never asked
+for an expected value.
 
 .. contents::
    :local:

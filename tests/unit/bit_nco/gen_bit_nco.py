@@ -1,6 +1,7 @@
-# Vectors for tb_bit_nco: phases on both sides of the mid and carry crossings at the
-# rate-word and rate-adjust extremes, each with bit_second_half 0 and 1, the directed cases
-# of the second-half flag, then random inputs. Expected values from section 5.3 (bit_nco).
+# Vectors for tb_bit_nco from the receiver model: phases on both sides of the mid and
+# carry crossings at the rate-word and rate-adjust extremes, each with bit_second_half 0
+# and 1, the directed cases of the second-half flag, then random inputs. The equations of
+# section 5.3 are written out here as well (bit_nco), and the model must agree with them.
 # Usage: gen_bit_nco.py OUT [PHASE_W=n]
 import os
 import random
@@ -39,7 +40,10 @@ def main():
                  clear_held_below_half=False)
 
     def add(tag, phase, word, adjust, second_half):
-        advanced, second_half_advanced, mid, boundary = bit_nco(phase, word, adjust, second_half, phase_w)
+        advanced, mid, boundary, second_half_advanced = model.bit_nco(phase, word, adjust, phase_w, second_half)
+        if (advanced, second_half_advanced, mid, boundary) != bit_nco(phase, word, adjust, second_half, phase_w):
+            sys.exit("gen_bit_nco: the model differs from the equations of 5.3 at phase %d, word %d, adjust %d, "
+                     "bit_second_half %d" % (phase, word, adjust, second_half))
         bit_sum = phase + word + (adjust >> model.RATE_FRAC)
         crossing = phase < half <= bit_sum < modulus
         goals["mid_on_half"] |= bool(mid and advanced == half)

@@ -1,6 +1,6 @@
 // Unit test of usher_bit_nco: replays the vectors of gen_bit_nco.py (+vectors=FILE), one
 // per cycle, and compares the advanced phase, the advanced second-half flag and both
-// strobes with the equations of the specification (Bit NCO).
+// strobes with the receiver model.
 `timescale 1ns / 1ps
 
 module tb_bit_nco;

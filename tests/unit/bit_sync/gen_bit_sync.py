@@ -2,8 +2,8 @@
 # error signs and extremes, every shift 0..31, the bit phase clamp to [0, 2^PHASE_W - 1]
 # (a retarding step at mid may put the phase back below the half turn), the rate clamp at
 # +-RATE_LIMIT, the prev_abs_i update on boundary, no strobe, decisions around a bit sum
-# of zero, random. Expected values from the receiver model, but the bit phase at mid from
-# the clamp of section 5.8 in this file.
+# of zero, random. Expected values from the receiver model; the bit phase at mid also from
+# the clamp of section 5.8 in this file (phase_at_mid), and the two must agree.
 # Usage: gen_bit_sync.py OUT [PHASE_W=n] [SMP_W=n]
 import os
 import random
@@ -70,7 +70,10 @@ def main():
             error, advanced = vector["filter_timing_error"], vector["bit_phase_advanced"]
             scaled = error << ted_shift
             phase_sum, phase_clamped = phase_at_mid(error, vector["bit_kp"], advanced, phase_w)
-            phase_next = phase_clamped
+            if phase_clamped != phase_next:
+                sys.exit("gen_bit_sync: the model's bit phase at mid %d differs from the clamp of 5.8, %d "
+                         "(timing error %d, bit_kp %d, bit_phase_advanced %d)"
+                         % (phase_next, phase_clamped, error, vector["bit_kp"], advanced))
             rate_sum = vector["bit_rate_adjust"] + (scaled >> vector["bit_ki"])
             goals["phase_clamp_low"] |= phase_sum < 0
             goals["phase_clamp_high"] |= phase_sum > modulus - 1

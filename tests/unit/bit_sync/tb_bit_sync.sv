@@ -1,6 +1,6 @@
 // Unit test of usher_bit_sync: replays the vectors of gen_bit_sync.py (+vectors=FILE),
 // one per cycle; each drives the early-late detector, the PI filter and the decision at
-// once and checks every output against the generator's expected values.
+// once and checks every output against the receiver model.
 `timescale 1ns / 1ps
 
 module tb_bit_sync;
