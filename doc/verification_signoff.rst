@@ -399,9 +399,9 @@ run elaborates has no point.
 
 The cover properties are in ``tests/coverage/usher_cover_*.sv``, bound by
 ``tests/coverage/usher_bind_cover.sv`` into usher_demod, usher_issue, usher_cfg_store and
-the frame-sync unit bench (whose unit is combinational), and compiled only into the
-coverage builds. ``tests/coverage/cover_points.txt`` is the plan's list. Hit counts summed
-over the 30 runs (``make coverage``):
+the frame-sync and bit-synchronizer unit benches (whose units are combinational), and
+compiled only into the coverage builds. ``tests/coverage/cover_points.txt`` is the plan's
+list. Hit counts summed over the 30 runs (``make coverage``):
 
 ===============================  =========  ==========================================================
 cover point                      hits       what it shows
@@ -442,6 +442,9 @@ cp_disabled_sample_dropped       654        sample of a disabled channel removed
 cp_status_record_dropped         5          status record with a nonzero dropped count
 cp_back_to_back_frames           6          first word right after another frame's last word
 cp_sink_stall_mid_frame          129        sink stall inside a frame
+cp_bit_retard_below_half         5,415      timing step at mid retards the phase from the half turn to below it
+cp_bit_phase_clamp_zero          251        timing step at mid clamped at the phase floor 0 (bit-synchronizer bench)
+cp_bit_second_half_below_half    4,922      bit_second_half set, phase below the half turn (no mid at its crossing)
 ===============================  =========  ==========================================================
 
 The five false-alignment points (``cp_fs_lock_false_exit``, ``cp_fs_suspect_count_reset``,
@@ -454,6 +457,21 @@ The three ``cp_err_cfg_sync_`` points (the sync-word check at k = 1 .. 8, Config
 are newer than the last ``make coverage`` run, so their sums are not measured; in coverage
 builds of unit_cfg_store and unit_ctrl_bind alone (the rules of ``make coverage``, two of
 its 30 runs) they were hit 304, 222 and 284 times.
+
+The three ``cp_bit_`` points (the timing step at mid that retards as well as advances,
+specification Bit NCO and Bit synchronizer) are newer than the other sums; theirs come
+from ``make coverage`` on the tree with the second-half flag (31 runs, all passed; lines
+553 of 554, branches 267 of 269, 39 points hit). The retard below the half turn was hit
+568, 1,722, 2,348 and 280 times in top_smoke, top_reset, top_sync_in_payload and
+top_one_channel, 3 times in unit_ctrl_bind and 494 times in unit_bit_sync; the suppressed
+crossing 568, 1,722, 2,349, 280 and 3 times in the same top-level runs and unit_ctrl_bind:
+every retard is followed by at least one such sample, so in these runs (the top-level ones
+at 64 kbit/s) all retards but one left exactly one sample below the half turn.
+The floor of the phase clamp is out of a channel's reach (at mid the phase is at least
+2^(PHASE_W-1) and the largest retard leaves 2^(PHASE_W-12)), so its 251 hits are all
+unit_bit_sync's, whose vectors drive phases below the half turn at mid;
+``usher_cover_demod`` is bound into that bench for it, with its other inputs held
+inactive.
 
 Most counts come from the unit benches, which drive these cases on purpose; the overrun
 drop is hit once, in unit_ctrl_bind, so the plan's point is met with no margin: no other
