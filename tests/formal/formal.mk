@@ -1,7 +1,8 @@
 # make formal: SymbiYosys proofs (prove mode) of the key control properties, one run per
-# harness and parameter set, and a cover-mode run that reaches the false-lock exit, in
-# parallel; each prints a PASS or FAIL line. Anything but a finished proof (a failed property,
-# an unreached cover, an undecided or crashed engine, the time limit) fails.
+# harness and parameter set, and cover-mode runs that reach the false-lock exit and the
+# retarded bit of the timing loop, in parallel; each prints a PASS or FAIL line. Anything
+# but a finished proof (a failed property, an unreached cover, an undecided or crashed
+# engine, the time limit) fails.
 # Not part of TESTS. The harnesses and .sby files are in tests/formal/, the issue-stage
 # reference model in tests/checkers/usher_issue_model.sv. The frame buffer and frame out
 # are proved at one channel by PDR and at 2, 3 and 8 channels by k-induction.
@@ -58,6 +59,19 @@ formal_sby_sync_check_errs2 := sync_check.sby
 formal_task_sync_check_errs2 := errs2
 formal_sby_sync_check_errs7 := sync_check.sby
 formal_task_sync_check_errs7 := errs7
+# One channel's bit-timing loop (usher_bit_nco and the usher_bit_sync filter) at PHASE_W = 20,
+# 24 and 28, and a cover-mode run from the restart state that reaches a retarded mid, the
+# suppressed second crossing of the half turn and the boundary after it
+BIT_TIMING_TASKS := pw20 pw24 pw28
+FORMAL_RUNS += $(addprefix bit_timing_,$(BIT_TIMING_TASKS)) bit_timing_cover
+formal_sby_bit_timing_pw20 := bit_timing.sby
+formal_task_bit_timing_pw20 := pw20
+formal_sby_bit_timing_pw24 := bit_timing.sby
+formal_task_bit_timing_pw24 := pw24
+formal_sby_bit_timing_pw28 := bit_timing.sby
+formal_task_bit_timing_pw28 := pw28
+formal_sby_bit_timing_cover := bit_timing.sby
+formal_task_bit_timing_cover := cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.v $(FORMAL_DIR)/*.sby) \
