@@ -23,8 +23,9 @@ them), drives every input freely after a reset, constrains only what the unit's 
 guarantee (stated in the harness as ``assume``), and states the properties against a
 reference written from the specification. The proofs run in prove mode: ABC's PDR engine
 (property-directed reachability, an inductive method that finds its own strengthening
-invariant) for the clocked units, k-induction (``smtbmc``) for the frame synchronizer and
-for the frame buffer and frame out at more than one channel (1.2). The designs are proved
+invariant) for the clocked units, k-induction (``smtbmc``) for the frame synchronizer,
+for the frame buffer and frame out at more than one channel (1.2) and for the bit-timing
+loop (1.4). The designs are proved
 as they are, latch-based clock gates included: the ``multiclock`` mode
 of SymbiYosys models the clock as a signal that toggles in every solver step
 (``tests/formal/formal_clock_toggle.v``). A proof passes only on SymbiYosys' own ``DONE
@@ -34,7 +35,8 @@ wall-clock limit (``FORMAL_TIMEOUT``, 900 s per proof) fail it.
 Yosys reads the sources through ``read_slang``; its proofs take immediate assertions or a
 clocked ``assert property`` of one expression, so every formal property is written that
 way, and again as concurrent SVA in a bound checker (``tests/checkers/``) that runs in
-Verilator in every test that binds it (the top-level tests bind all checkers).
+Verilator in every test that binds it (the top-level tests bind all checkers); the
+bit-timing properties (1.4) have no such twin yet.
 
 Parameters. The properties below do not depend on the number of channels or the frame
 length, so the proofs use small legal values: CHANNELS = 3 for the control path (two
@@ -44,8 +46,8 @@ at CHANNELS = 2 (MAXLEN = 2 and 5), 3 and 8 (MAXLEN = 5) by k-induction (1.2), M
 with the default SYNC_ERRS = 2 and MISS_LIMIT = 3 for the frame synchronizer, CHANNELS = 1
 at SYNC_ERRS = 0, 2 and 7 for the sync-word check (1.3), and
 DEPTH = 1, 2, 3 and 4 for the FIFO module (3 is not a power of two, so the pointer wrap
-differs). From two channels on, the frame-buffer and frame-out proofs cover the selection
-of a channel's page state by the word's channel number, the channel bits of the RAM
+differs), and PHASE_W = 20, 24 and 28 for the bit-timing loop (1.4). From two channels
+on, the frame-buffer and frame-out proofs cover the selection of a channel's page state by the word's channel number, the channel bits of the RAM
 address, and the words and descriptors of several channels sharing the write queue and the
 descriptor FIFO; the frame-buffer and pipeline checkers also check those in Verilator at
 1, 8 and 16 channels. CHANNELS = 16, the top of the range, is not proved.
@@ -53,13 +55,14 @@ descriptor FIFO; the frame-buffer and pipeline checkers also check those in Veri
 1.1 Properties
 --------------
 
-Result (``make formal`` on a clean clone of the tree with the false-alignment rule, with
-``JOBS=4`` while a layout run and other builds kept the 8-core machine's load average
-between 9 and 12): all 20 runs pass, 19 proofs and the frame-sync cover run. Control path
-561 s, frame-sync cover 359 s, frame out at 8 channels 348 s, frame buffer at 8 channels
-212 s, sync-word check at SYNC_ERRS = 7 128 s, frame out at one channel 68 s, the other
-fourteen 1 to 62 s (frame sync 5 s). The release run, with ``JOBS=3`` at a load of 9 to 10,
-took 321 s for its 19 proofs (control path 234 s). The SVA twin
+Result (``make formal`` on the tree with the bit-timing proof, with ``JOBS=2`` while other
+builds kept the 8-core machine's load average between 8 and 11): all 24 runs pass, 22
+proofs and the two cover runs, in 658 s. Control path 319 s, frame-sync cover 252 s, frame
+out at 8 channels 221 s, frame buffer at 8 channels 143 s, sync-word check at SYNC_ERRS = 7
+85 s, frame out at one channel 50 s, bit-timing cover 19 s, bit-timing proofs 5, 10 and
+11 s (PHASE_W = 20, 24 and 28), the other fourteen 1 to 35 s (frame sync 3 s). The release
+run before the bit-timing proof, with ``JOBS=3`` at a load of 9 to 10, took 321 s for its
+19 proofs (control path 234 s). The SVA twin
 column names
 the concurrent assertion of the bound checker that states the same property in Verilator
 (checker file, assertion).
@@ -176,6 +179,32 @@ usher_fifo          fifo_no_push_when_full,              never pushed while full
 usher_fifo          fifo_ready_not_full,                 s_ready is not full, m_valid is not empty            ready_is_not_full, valid_is_not_empty
                     fifo_valid_not_empty
 usher_fifo          fifo_head_in_order                   the head is the oldest entry not yet popped          head_held; data-order scoreboard (immediate)
+usher_bit_nco       bt_one_strobe (formal_bit_timing)    at most one strobe (mid or boundary) per sample,     (none: no bound checker states the bit-timing
+                                                         from any state                                       properties yet, 1.4)
+usher_bit_nco       bt_nco_sum_not_negative,             bit_sum >= 0; boundary, mid (flag clear, phase       (none)
+                    bt_nco_boundary, bt_nco_mid,         below the half turn, sum at or above it), advanced
+                    bt_nco_phase_advanced,               phase and advanced second-half flag as the Bit
+                    bt_nco_second_half                   NCO's equations
+usher_bit_sync      bt_phase_at_mid,                     at mid bit_phase_next = clamp(advanced + step, 0,    (none)
+                    bt_phase_without_mid                 2^PHASE_W - 1), the step from any timing error and
+                                                         bit_kp; without mid the advanced phase
+usher_bit_sync      bt_rate_at_mid,                      the rate integrator: clamp(adjust + rate step,       (none)
+                    bt_rate_without_mid,                 -RATE_LIMIT, RATE_LIMIT) at mid, held elsewhere,
+                    bt_rate_in_range                     always inside the clamp
+bit-timing loop     bt_no_mid_after_mid                  no mid follows a mid without a boundary between,     (none)
+                                                         from any state
+bit-timing loop     bt_mid_when_expected,                after a restart the strobes strictly alternate mid,  (none)
+                    bt_boundary_when_expected            boundary, mid, ...; from any state, after the first
+                                                         strobe
+bit-timing loop     bt_first_half_window,                a first half window (ends at mid) lasts at most      (none)
+                    bt_second_half_window                ceil(2^(PHASE_W-1) / (BIT_RATE_MIN - 512 *
+                                                         2^(PHASE_W-24))) samples (2,951 at PHASE_W = 24), a
+                                                         second half (ends at boundary) at most twice that
+                                                         (5,902), counted from a restart or a strobe
+bit-timing loop     bt_cover_retarded_mid,               reached from the restart state: a mid whose step     (none)
+                    bt_cover_suppressed_crossing,        puts the phase below the half turn, the second
+                    bt_cover_boundary_after_suppressed   crossing of the half turn with the flag set and no
+                    (cover task, run bit_timing_cover)   strobe, and the boundary that ends that bit
 ==================  ===================================  ===================================================  ====================================================
 
 Assumptions (environment of each harness):
@@ -201,6 +230,10 @@ Assumptions (environment of each harness):
   state; a RAM model whose words hold their own address, so that every word on m_frm
   names its channel, page and index; any sink.
 * FIFO: none.
+* bit-timing loop: the bit-rate word inside [BIT_RATE_MIN, BIT_RATE_MAX] in every sample
+  and the first sample's rate integrator inside its clamp; restart, bit_kp, bit_ki and the
+  timing error free in every sample; any state of bit_phase and bit_second_half. The cover
+  task also assumes one restart, at the first sample, and the 64 kbit/s word.
 
 What the unit proofs do not cover: the write of a queued word into the RAM can meet a
 FULL page only if the write queue has not drained before the frame's close, which the
@@ -321,6 +354,74 @@ as SymbiYosys fails to write the counterexample, which ``make formal`` reports a
 third passes it, as none of the six words sits at that boundary. A fault that drops the
 top bit of a last-level adder input passes the sync-word check proof and is equivalent
 there: the k top bits of the mismatch word are zero, so that half never counts 16.
+
+1.4 Bit-timing loop
+-------------------
+
+The harness ``formal_bit_timing.sv`` (runs ``bit_timing_pw20``, ``_pw24``, ``_pw28`` and
+``bit_timing_cover`` of ``bit_timing.sby``) composes usher_bit_nco and the filter of
+usher_bit_sync as one channel's timing loop: bit_phase, bit_second_half and
+bit_rate_adjust are harness registers written back at every sample, as partition A is,
+and one clock step is one sample of the channel. In every sample the inputs are free: a
+restart (the sample uses the initial context, all zero, as after a cfg write), a bit-rate
+word anywhere in [BIT_RATE_MIN, BIT_RATE_MAX] of the PHASE_W in use, bit_kp and bit_ki of
+any 5-bit value, and a timing error of any TED_W value (wider than the detector's
+-2047 .. 2047). Settings that change at every sample include settings held between cfg
+writes. The registers start from any value, the rate integrator inside its clamp (assumed
+in the first step only and proved to stay there), so one proof covers the restart state
+and any state: properties stated after a restart hold from any state after the first
+strobe. Observer registers in the harness count the samples of the current half-bit
+window and record which strobe must come next and whether a mid is open.
+
+The window bounds do not shrink with PHASE_W: BIT_RATE_MIN scales with 2^PHASE_W, so at
+every legal width a first half window may last about 2,950 samples (2,946 at PHASE_W = 20,
+2,951 at 24 and 28) and a second half twice that, far beyond what a proof can unroll.
+Four invariants, asserted and proved with the properties, make the set inductive in one
+step instead, at any width; the runs prove it at the default PHASE_W = 24 and at both ends
+of the legal range, 20 and 28 (the formulas are the same in between). Each prove run is
+k-induction (``smtbmc`` with bitwuzla, depth 2).
+
+==================================  ========================================================
+invariant (harness)                 what it states
+==================================  ========================================================
+bt_inv_flag_is_order                bit_second_half is set exactly while a boundary is the
+                                    next strobe (after a restart or the first strobe)
+bt_inv_open_mid_flag                the flag is set while a mid is open
+bt_inv_first_half_below_half_turn   with the flag clear the phase is below the half turn
+                                    (a boundary leaves it below one increment)
+bt_inv_window_phase                 the phase is at least the samples of the current window
+                                    times the smallest increment, BIT_RATE_MIN - 512 *
+                                    2^(PHASE_W-24)
+==================================  ========================================================
+
+The cover run starts from the restart state and assumes one restart and the 64 kbit/s word
+(the inputs only narrowed, so the traces are traces of the loop); the first mid comes 40
+samples after the restart, the retarded mid is reached in step 40, the suppressed crossing
+in step 41 and the boundary after it in step 80 (depth 85).
+
+Deliberate faults, applied by hand to copies of the RTL and run against the PHASE_W = 24
+proof (not a make target): the floor of the mid clamp at the half turn fails
+bt_phase_at_mid; mid without the flag term fails bt_nco_mid; a flag that the boundary
+does not clear fails bt_nco_second_half. With the two NCO-equation properties removed from
+a copy of the harness, a 6-step BMC from any state fails bt_mid_when_expected and
+bt_no_mid_after_mid (second fault) and bt_inv_flag_is_order (third) at step 2.
+
+The previous RTL (floor of the mid clamp at the half turn, no second-half flag), run by
+hand on a copy of the harness that applies the flag equation of the Bit NCO to the unit's
+strobes: from the restart state, a BMC of 90 samples (two bits at 64 kbit/s), continued
+after each failure, fails only bt_phase_at_mid, at the first mid (sample 40: the reference
+puts the retarded phase at 8,388,559, the floor held it at 2^23 = 8,388,608). Strict
+alternation, no mid after a mid and the window bounds hold over those 90 samples, as the
+floor keeps the phase at or above the half turn after a mid. From any state, bt_nco_mid
+fails at once: that NCO has no flag, so a flag set in the harness over a phase below the
+half turn still gave a mid, a state that design does not have.
+
+What this proof does not cover: the detector and the decision of usher_bit_sync (the
+timing error is free); the packing of partition A and its write-back through the pipeline
+in usher_demod (the harness writes the three fields back itself); the integrator sums
+over a window of these lengths (Integrate and dump gives the margin, not this proof);
+PHASE_W = 21 .. 27, not run. No bound checker states these properties as concurrent SVA
+yet, so they have no SVA twin in Verilator.
 
 2. make coverage
 ================
