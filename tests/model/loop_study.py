@@ -1,8 +1,8 @@
 # Loop settings study and model loop checks on NumPy BPSK links with the receiver model: the
 # loop settings table (specification, Loop settings and stability) and the false-alignment rule
 # of frame sync. MODE: study, acquisition_1k, acquisition (at --rate), agc_steps, ber, level_sweep,
-# false_lock; --row and --set run an alternative table row or model constant, never the
-# specification's figures. Prints FIGURE lines, then PASS or FAIL; exits non-zero on FAIL.
+# false_lock, copy_true_lock; --row and --set run an alternative table row or model constant,
+# never the specification's figures. Prints FIGURE lines, then PASS or FAIL; exits non-zero on FAIL.
 import argparse
 import json
 import math
@@ -605,10 +605,12 @@ def run_case_channel(job):
     return out
 
 
-def copy_frame(rng, offset):
-    """Line bits of one frame of COPY_WORDS random words with COPY_SYNC at payload bit offset."""
-    payload = rng.integers(0, 2, usher_tx.WORD_BITS * COPY_WORDS).astype(np.uint8)
-    payload[offset:offset + usher_tx.SYNC_BITS] = usher_tx.word_bits([COPY_SYNC], usher_tx.SYNC_BITS)
+def copy_frame(rng, offset, words=COPY_WORDS, copy=True):
+    """Line bits of one frame of 'words' random words with COPY_SYNC at payload bit offset (with
+    copy=False the same random payload, left as drawn)."""
+    payload = rng.integers(0, 2, usher_tx.WORD_BITS * words).astype(np.uint8)
+    if copy:
+        payload[offset:offset + usher_tx.SYNC_BITS] = usher_tx.word_bits([COPY_SYNC], usher_tx.SYNC_BITS)
     weights = 1 << np.arange(usher_tx.WORD_BITS - 1, -1, -1)
     return usher_tx.format_frame(COPY_SYNC, [int(w) for w in payload.reshape(-1, usher_tx.WORD_BITS).astype(np.int64)
                                              @ weights])
@@ -794,9 +796,208 @@ def mode_false_lock(pool, args, report):
                           copy_good_frames=sum(r["copy_good_frames"] for r in members)))
 
 
+# ---------------------------------------------------------------- a copy on a true alignment
+# Specification, Frame synchronization: False alignment and Recovery. A payload that carries
+# the sync word at a fixed place has every failed frame of a true LOCK suspect, so on a poor
+# line four failed frames in a row end that LOCK, and SCAN meets the copy first. The same
+# lines with the copy left out (a random payload) give the figures without the case.
+COPY_TRUE_SEED = ("copy-true-lock-64k", 643204)
+COPY_TRUE_WORDS = 32
+COPY_TRUE_OFFSET = 4                  # the copy starts at payload bit 4 of every frame
+COPY_TRUE_FRAMES = 100                # line frames counted per run
+COPY_TRUE_TAIL_FRAMES = RECOVERY_FRAMES_CANDIDATE + 1   # run on, so a late exit's recovery is seen
+COPY_TRUE_RUNS = 4
+COPY_TRUE_POINTS_DB = (6.0, 7.0, 8.0, 12.0)
+COPY_TRUE_PAYLOADS = ("copy", "random")
+
+
+def copy_true_line(run, payload):
+    """Line bits of one run: random lead bits (less than a frame), then COPY_TRUE_FRAMES +
+    COPY_TRUE_TAIL_FRAMES + 1 frames of COPY_TRUE_WORDS words; with payload 'copy' each carries
+    COPY_SYNC at payload bit COPY_TRUE_OFFSET, with 'random' the same frames without it.
+    Returns the bits and the number of lead bits."""
+    rng = np.random.default_rng(np.random.SeedSequence(COPY_TRUE_SEED[1], spawn_key=(0, run)))
+    lead = int(rng.integers(0, model.frame_bits(COPY_TRUE_WORDS)))
+    pieces = [rng.integers(0, 2, lead).astype(np.int64)]
+    for _ in range(COPY_TRUE_FRAMES + COPY_TRUE_TAIL_FRAMES + 1):
+        pieces.append(copy_frame(rng, COPY_TRUE_OFFSET, COPY_TRUE_WORDS, copy=payload == "copy").astype(np.int64))
+    return np.concatenate(pieces), lead
+
+
+def run_copy_true_link(job):
+    """One 64 kbit/s run of 32-word frames at one Eb/N0: frame accounting over the counted
+    frames, and for each exit by the false-alignment rule from a true boundary the way back
+    to a LOCK on the true boundary."""
+    payload, ebn0_db, run = job
+    length = model.frame_bits(COPY_TRUE_WORDS)
+    errs_limit = model.DEFAULTS["sync_errs"]
+    bits, lead = copy_true_line(run, payload)
+    n_bits = lead + (COPY_TRUE_FRAMES + COPY_TRUE_TAIL_FRAMES) * length + usher_tx.SYNC_BITS + 8
+    offset_hz = OFFSETS_HZ[run % 2]
+    link = Link(COPY_RATE, offset_hz, n_bits,
+                np.random.SeedSequence(COPY_TRUE_SEED[1], spawn_key=(int(round(10 * ebn0_db)), run)),
+                ebn0_db=ebn0_db)
+    link.bits = bits
+    shifts = SHIFTS[COPY_RATE]
+    settings = dict(bit_rate=bit_rate_word(COPY_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
+                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=COPY_SYNC,
+                    frame_len=COPY_TRUE_WORDS)
+    receiver = FrameSyncRecorder(settings)
+    for start, samples in link.chunks():
+        receiver.run(samples, start)
+    log = receiver.bit_log
+    true_end = lead + usher_tx.SYNC_BITS - 1
+    copy_end = true_end + COPY_TRUE_OFFSET + usher_tx.SYNC_BITS
+
+    def line_bit(index):
+        return int(np.rint(link.position(index + 0.5))) - 1
+
+    analysis = frame_sync_analysis(log, COPY_SYNC, COPY_TRUE_WORDS, line_bit, true_end, copy_end)
+    episodes = analysis["episodes"]
+    # Line frame k (0 .. COPY_TRUE_FRAMES - 1) closes at the boundary of true sync word k + 1.
+    last_close = true_end + COPY_TRUE_FRAMES * length
+    delivered, good, misaligned, failed, suspect = set(), 0, 0, 0, 0
+    for episode in episodes:
+        for boundary in episode["boundaries"]:
+            bit = line_bit(boundary["index"])
+            if not true_end < bit <= last_close:
+                continue
+            if boundary["alignment"] == "true":
+                delivered.add((bit - true_end) // length - 1)
+                good += boundary["good"]
+                failed += boundary["check_fail"]
+                suspect += boundary["suspect"]
+            else:
+                misaligned += 1
+    true_entries = [e for e in episodes if e["alignment"] == "true"]
+    first_slot = ((line_bit(log[true_entries[0]["enter"]][0]) - true_end) // length if true_entries
+                  else COPY_TRUE_FRAMES)
+    out = dict(payload=payload, ebn0_db=ebn0_db, run=run, offset_hz=offset_hz, lead_bits=lead,
+               mismatches=analysis["mismatches"], frames=COPY_TRUE_FRAMES,
+               not_delivered=COPY_TRUE_FRAMES - len(delivered),
+               lost_in_lock=sum(k not in delivered for k in range(first_slot, COPY_TRUE_FRAMES)),
+               misaligned_frames=misaligned, good_frames=good, checksum_failures=failed, suspect_frames=suspect,
+               first_lock_slot=first_slot, copy_locks=0, rule_exits=0, miss_limit_exits=0, exits=[])
+    for episode in episodes:
+        out["copy_locks"] += episode["alignment"] == "copy"
+        if episode["cause"] is None or episode["exit_alignment"] != "true":
+            continue
+        exit_position = episode["exit"]
+        exit_bit = line_bit(log[exit_position][0])
+        if exit_bit > last_close:
+            continue
+        if episode["cause"] == "miss_limit":
+            out["miss_limit_exits"] += 1
+            continue
+        out["rule_exits"] += 1
+        later = [e for e in true_entries if e["enter"] > exit_position]
+        stop = later[0]["enter"] if later else len(log) - 1
+        record = dict(exit_bit=exit_bit, entry_bit=None, candidate_bit=None, candidate="none", premise=True)
+        for position in range(exit_position + 1, stop + 1):
+            index, state = log[position][:2]
+            bit = line_bit(index)
+            if record["candidate_bit"] is None and state == model.FS_SCAN and log[position][7] == model.FS_CHECK:
+                record["candidate_bit"] = bit
+                record["candidate"] = ("true" if (bit - true_end) % length == 0 else
+                                       "copy" if (bit - copy_end) % length == 0 else "other")
+            if bit > exit_bit and (bit - true_end) % length == 0:
+                errs = sync_errors(log[position][8], COPY_SYNC)
+                # Recovery's premise: every true sync word arrives with at most E errors.
+                if model.SYNC_W - errs_limit > errs > errs_limit:
+                    record["premise"] = False
+        if later:
+            record["entry_bit"] = line_bit(log[later[0]["enter"]][0])
+        out["exits"].append(record)
+    return out
+
+
+def mode_copy_true_lock(pool, args, report):
+    """A true LOCK on a payload that carries the sync word at a fixed place (specification,
+    Frame synchronization: False alignment and Recovery). 64 kbit/s, 32-word frames, sync word
+    1ACFFC1D, +-200 Hz alternating, random carrier and timing phase, random lead bits, noise
+    at 500 LSB; runs of 100 counted frames at 6, 7, 8 and 12 dB from seed copy-true-lock-64k,
+    each line once with the sync word copied at payload bit 4 of every frame and once with
+    that payload left random. Figures per point: exits by the rule from a true boundary,
+    frames not delivered on the true boundary, frames delivered on another alignment, good
+    frames, and the frame slots from each such exit to the next LOCK on the true boundary.
+    Checks: after each such exit whose true sync words up to that LOCK all arrive with at most
+    SYNC_ERRS errors in either polarity (Recovery's premise), SCAN takes its first candidate
+    within one frame, and the LOCK on the true boundary follows within 9 frames of that
+    candidate (a false candidate in CHECK when the true word passes) or 2 frames (the true
+    word itself: CHECK and VERIFY); no exit by the rule from a true boundary with the random
+    payload (False alignment: four suspect frames in a row on a true alignment do not
+    occur); at least one exit measured with the copy; the state table derived again at every
+    LOCK boundary. An exit outside the premise is counted, not checked."""
+    runs = 2 if args.quick else COPY_TRUE_RUNS
+    points = (6.0, 8.0) if args.quick else COPY_TRUE_POINTS_DB
+    jobs = [(payload, point, run) for point in points for payload in COPY_TRUE_PAYLOADS for run in range(runs)]
+    results = pool.map(run_copy_true_link, jobs, chunksize=1)
+    length = model.frame_bits(COPY_TRUE_WORDS)
+    candidate_bound = RECOVERY_FRAMES_CANDIDATE * length
+    true_bound = 2 * length
+    measured = 0
+    for result in results:
+        for text in result["mismatches"]:
+            report.fail("model against the state table: " + text)
+    for point in points:
+        for payload in COPY_TRUE_PAYLOADS:
+            members = [r for r in results if r["ebn0_db"] == point and r["payload"] == payload]
+            slots, recoveries, unchecked = [], [], 0
+            for r in members:
+                name = "%s payload %.0f dB run %d (%+.0f Hz)" % (payload, point, r["run"], r["offset_hz"])
+                for record in r["exits"]:
+                    if record["entry_bit"] is not None:
+                        slots.append((record["entry_bit"] - record["exit_bit"]) / length)
+                    if not record["premise"]:
+                        unchecked += 1
+                        continue
+                    measured += 1
+                    if record["entry_bit"] is None:
+                        report.fail("%s: no LOCK on the true boundary after the exit at line bit %d"
+                                    % (name, record["exit_bit"]))
+                        continue
+                    bound = true_bound if record["candidate"] == "true" else candidate_bound
+                    recovery = record["entry_bit"] - record["candidate_bit"]
+                    recoveries.append(recovery)
+                    if record["candidate_bit"] - record["exit_bit"] > length:
+                        report.fail("%s: first candidate %d bits after the exit at line bit %d, limit %d"
+                                    % (name, record["candidate_bit"] - record["exit_bit"], record["exit_bit"],
+                                       length))
+                    if recovery > bound:
+                        report.fail("%s: LOCK on the true boundary %d bits after the %s candidate, bound %d"
+                                    % (name, recovery, record["candidate"], bound))
+                report.add(figure("model_copy_true_lock_run", payload=payload, ebn0_db=fmt(point, 0), run=r["run"],
+                                  offset_hz="%+.0f" % r["offset_hz"], lead_bits=r["lead_bits"],
+                                  first_lock_slot=r["first_lock_slot"], frames=r["frames"],
+                                  rule_exits=r["rule_exits"], miss_limit_exits=r["miss_limit_exits"],
+                                  not_delivered=r["not_delivered"], lost_in_lock=r["lost_in_lock"],
+                                  misaligned_frames=r["misaligned_frames"], good_frames=r["good_frames"],
+                                  checksum_failures=r["checksum_failures"], suspect_frames=r["suspect_frames"],
+                                  copy_locks=r["copy_locks"],
+                                  exit_slots=",".join("%.2f" % ((e["entry_bit"] - e["exit_bit"]) / length)
+                                                      if e["entry_bit"] is not None else "never"
+                                                      for e in r["exits"]) or "-"))
+                if payload == "random" and r["rule_exits"]:
+                    report.fail("%s: %d exits by the false-alignment rule from a true boundary, limit 0"
+                                % (name, r["rule_exits"]))
+            total = {key: sum(r[key] for r in members) for key in
+                     ("frames", "rule_exits", "miss_limit_exits", "not_delivered", "lost_in_lock",
+                      "misaligned_frames", "good_frames", "checksum_failures", "suspect_frames", "copy_locks")}
+            report.add(figure("model_copy_true_lock", payload=payload, ebn0_db=fmt(point, 0), seed=COPY_TRUE_SEED[0],
+                              runs=len(members), frame_words=COPY_TRUE_WORDS, copy_offset_bits=COPY_TRUE_OFFSET,
+                              sync_errs=model.DEFAULTS["sync_errs"], **total,
+                              exit_slots_mean=fmt(float(np.mean(slots)), 2) if slots else "-",
+                              exit_slots_max=fmt(max(slots), 2) if slots else "-",
+                              recovery_bits_max=max(recoveries) if recoveries else "-",
+                              bound_bits=candidate_bound, exits_checked=len(recoveries),
+                              exits_outside_premise=unchecked))
+    if not measured:
+        report.fail("no exit by the false-alignment rule from a true boundary with the copy: nothing checked")
+
+
 MODES = {"study": mode_study, "acquisition_1k": mode_acquisition_1k, "acquisition": mode_acquisition,
          "agc_steps": mode_agc_steps, "ber": mode_ber, "level_sweep": mode_level_sweep,
-         "false_lock": mode_false_lock}
+         "false_lock": mode_false_lock, "copy_true_lock": mode_copy_true_lock}
 
 
 def main(argv):
