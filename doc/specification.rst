@@ -809,8 +809,8 @@ checksum failure alone is noise: at 6 dB Eb/N0 about 87 % of 32-word frames fail
 and at 256 words nearly all do, so a count of failed frames alone would drop a true
 LOCK at the BER points, and frames that a later decoder can still correct (the
 requirements' Reed-Solomon companion) would be lost. An off-boundary match alone
-is a copy in the payload of a true alignment, which passes its checksum. On a
-random payload an off-boundary match has a probability of about 2.5e-7 per bit
+is a copy in the payload of a true alignment, which passes its checksum on a good
+line. On a random payload an off-boundary match has a probability of about 2.5e-7 per bit
 (529 of 2^32 words in each polarity), 1.4e-4 for a 32-word slot: four suspect frames in
 a row on a true alignment do not occur. (The figure is that of random data; the windows
 9 to 31 bits after a boundary hold part of the word just judged, those 9 to 31 bits
@@ -821,7 +821,11 @@ and 0xFE6B2840 match themselves within E = 2 only where ten or fewer bits overla
 such windows are mostly new data.) The margin belongs to small SYNC_ERRS: at
 SYNC_ERRS = 7 a random window matches with about 2.1e-3 per bit, so about 70 % of the
 failed 32-word frames are suspect, and four failed checksums in a row, which only a
-poor line gives, end a true LOCK there too. The count starts over at every frame
+poor line gives, end a true LOCK there too. A true alignment whose payload carries the
+sync word at a fixed place has every failed frame suspect, at any SYNC_ERRS: on a poor
+line four failed frames in a row end that LOCK, and SCAN, resuming after its boundary,
+meets the copy first, so about nine frame slots pass without a good frame before the
+LOCK on the true boundary returns. The count starts over at every frame
 that is not suspect, so one good frame ends the case. After a timing slip the word
 lies one bit off the boundary, a miss and a suspect frame at once; MISS_LIMIT = 3
 (the default) then ends the LOCK first, MISS_LIMIT = 4 at the same boundary, and a

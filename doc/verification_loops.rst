@@ -7,10 +7,11 @@ specification (Datapath arithmetic; Loop settings and stability) as acceptance t
 through the whole block: the stimulus goes through the top-level testbench (tb_top and its
 bus-functional models) into ``usher_demod``, and a probe bound into ``usher_demod`` traces
 every strobe. The figures are measured by ``make test`` (tests ``loop_*``, registered in
-``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Four model loop checks
+``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Five model loop checks
 (``model_loop_*``, same file) run the receiver model alone on many noise seeds, for the
-statistics that an RTL run cannot afford; one of them, on the lines of two use-case
-scenarios, measures the false-alignment rule of frame sync.
+statistics that an RTL run cannot afford; two of them measure the false-alignment rule of
+frame sync, one on the lines of two use-case scenarios and on payload copies, one on a
+true LOCK whose payload carries the sync word.
 
 .. contents::
    :local:
@@ -230,6 +231,26 @@ model_loop_false_lock
      boundary (the copy passes in every true slot, whose checksum holds) and a frame marked
      good on the copy (``FIGURE model_false_lock_copy`` per variant,
      ``model_false_lock_copy_link`` per link).
+model_loop_copy_true_lock
+   A true LOCK on a payload that carries the sync word at a fixed place (specification,
+   Frame synchronization: False alignment and Recovery): 64 kbit/s, N = 32, sync word
+   1ACFFC1D copied at payload bit 4 of every frame, random lead bits, random carrier and
+   timing phase, noise at 500 LSB, +-200 Hz alternating; 4 runs of 100 counted frames per
+   point at 6, 7, 8 and 12 dB from seed copy-true-lock-64k, each line once with the copy
+   and once with those 32 bits left random (same noise). Per point it counts exits by the
+   rule from a true boundary, the counted frames not delivered on the true boundary (those
+   of the acquisition and those that went out on another alignment with sum_ok low
+   included), good frames, and the frame slots from each such exit to the next LOCK on
+   the true boundary. Checks, after each such exit whose true sync words up to that LOCK
+   all arrive with at most SYNC_ERRS errors (Recovery's premise; an exit outside it is
+   counted, not checked): SCAN takes its first candidate within one frame, and the LOCK on
+   the true boundary follows within 9 frames (5,184 bit periods) of a false candidate,
+   which is still in CHECK when the true word passes, or within 2 frames of the true word
+   itself. It also fails on an exit by the rule from a true boundary with the random
+   payload (four suspect frames in a row on a true alignment do not occur there), on no
+   exit measured with the copy, and on a LOCK boundary that differs from the state table
+   (``FIGURE model_copy_true_lock`` per payload and point, ``model_copy_true_lock_run``
+   per run).
 
 ``python3 tests/model/loop_study.py study`` (not in ``make test``) runs the whole table:
 the linear model at both band edges, acquisition, long runs and a level sweep down to
@@ -303,6 +324,12 @@ model_loop_false_lock       PASS    true alignments: use case 1, 8 channels, 173
                                     slot 737.0 .. 748.0 (bound 784), true LOCK 1,375.7 .. 1,483.7
                                     (not checked). No exit from a true boundary, no frame marked
                                     good on a copy
+model_loop_copy_true_lock   PASS    copy at payload bit 4, 6, 7, 8 and 12 dB: 28, 13, 0 and 0 true
+                                    LOCKs ended by the rule, all 41 within Recovery's premise; at
+                                    each the LOCK on the true boundary came 9 frame slots after the
+                                    exit and at most 5,148 bit periods after the first candidate
+                                    (bound 5,184); no MISS_LIMIT exit. Random payload: no exit by
+                                    the rule (limit 0). 3 min 32 s with ``--jobs 2``
 ==========================  ======  ===================================================================
 
 The BER of the RTL at 6, 7 and 8 dB is measured by ber_64k (doc/verification_usecases.rst):

@@ -210,14 +210,26 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
   bit, so on a poor line four failed 32-word frames in a row also end a true LOCK
   (reasoned from the specification's figures, not tested); at the default SYNC_ERRS = 2
   the receiver model saw no suspect frame on a true alignment in the use case 1 and BER
-  runs (`model_loop_false_lock`). A false LOCK whose true sync word never passes within
-  SYNC_ERRS (the transmitter's word differs from the configured one by more) is not
-  left. With random lead bits no link of the model or of the top-level scenarios locked
-  on the copy (the loops settle before the first true sync word), so the clean-line
-  scenario starts the line mid-frame (`lead_frame`); the 9-frame recovery bound from a
-  candidate in CHECK or VERIFY is reached at the top level only on that clean line, the
-  7-frame bound from a LOCK slot after sync-word errors. At an exit on an inverted word
-  the status record shows that word's low error count beside the unflipped polarity.
+  runs, whose payloads are random (`model_loop_false_lock`). A payload that carries the
+  sync word at a fixed place makes every failed frame of a true LOCK suspect, at any
+  SYNC_ERRS: on a poor line four failed frames in a row end the true LOCK, SCAN takes the
+  copy first, and the LOCK on the true boundary returns 9 frame slots after the exit (at
+  each of the 41 exits below), 4 of them sent on the copy's alignment with sum_ok low
+  (counted below among the frames not delivered on the true boundary). Receiver model,
+  64 kbit/s, 32-word frames, the copy at payload bit 4, 400 frames per point (`make test`,
+  model_loop_copy_true_lock): true LOCKs ended by the rule, frames not delivered on the
+  true boundary, good frames (with a random payload in brackets): 6 dB 28, 253, 16 (53);
+  7 dB 13, 123, 136 (195); 8 dB 0, 8, 332 (332); 12 dB 0, 8, 392 (392). 8 of the frames not
+  delivered at each point are those of the acquisition, as with the random payload. The
+  rule stays: without it a LOCK on the copy would never end. A false LOCK whose true
+  sync word never passes within SYNC_ERRS (the transmitter's word differs from the
+  configured one by more) is not left. With random lead bits no link of the model or of
+  the top-level scenarios locked on the copy first (the loops settle before the first
+  true sync word), so the clean-line scenario starts the line mid-frame (`lead_frame`);
+  the 9-frame recovery bound from a candidate in CHECK or VERIFY is reached at the top
+  level only on that clean line, the 7-frame bound from a LOCK slot after sync-word
+  errors. At an exit on an inverted word the status record shows that word's low error
+  count beside the unflipped polarity.
 - **Frame close costs**: every frame goes out 32 bit periods after its sum1 word; a good
   frame whose next sync word has more than SYNC_ERRS bit errors goes out with sum_ok low
   (about 7e-5 of the frames at 6 dB Eb/N0); a frame whose slot has not closed when a cfg
