@@ -60,9 +60,11 @@ builds kept the 8-core machine's load average between 8 and 11): all 24 runs pas
 proofs and the two cover runs, in 658 s. Control path 319 s, frame-sync cover 252 s, frame
 out at 8 channels 221 s, frame buffer at 8 channels 143 s, sync-word check at SYNC_ERRS = 7
 85 s, frame out at one channel 50 s, bit-timing cover 19 s, bit-timing proofs 5, 10 and
-11 s (PHASE_W = 20, 24 and 28), the other fourteen 1 to 35 s (frame sync 3 s). The release
-run before the bit-timing proof, with ``JOBS=3`` at a load of 9 to 10, took 321 s for its
-19 proofs (control path 234 s). The SVA twin
+11 s (PHASE_W = 20, 24 and 28), the other fourteen 1 to 35 s (frame sync 3 s). The four
+bit-timing runs were run again through the target's rules after bt_phase_floor_in_channel
+and the cover task's error range were added: all pass, 6, 11 and 11 s, cover 14 s. The
+release run before the bit-timing proof, with ``JOBS=3`` at a load of 9 to 10, took 321 s
+for its 19 proofs (control path 234 s). The SVA twin
 column names
 the concurrent assertion of the bound checker that states the same property in Verilator
 (checker file, assertion).
@@ -188,6 +190,10 @@ usher_bit_nco       bt_nco_sum_not_negative,             bit_sum >= 0; boundary,
 usher_bit_sync      bt_phase_at_mid,                     at mid bit_phase_next = clamp(advanced + step, 0,    (none)
                     bt_phase_without_mid                 2^PHASE_W - 1), the step from any timing error and
                                                          bit_kp; without mid the advanced phase
+usher_bit_sync      bt_phase_floor_in_channel            with a timing error the detector can give (-2047 or  (none)
+                                                         more), the phase after a step at mid stays at or
+                                                         above 2^(PHASE_W-12): in a channel only the upper
+                                                         bound of the clamp acts
 usher_bit_sync      bt_rate_at_mid,                      the rate integrator: clamp(adjust + rate step,       (none)
                     bt_rate_without_mid,                 -RATE_LIMIT, RATE_LIMIT) at mid, held elsewhere,
                     bt_rate_in_range                     always inside the clamp
@@ -233,7 +239,8 @@ Assumptions (environment of each harness):
 * bit-timing loop: the bit-rate word inside [BIT_RATE_MIN, BIT_RATE_MAX] in every sample
   and the first sample's rate integrator inside its clamp; restart, bit_kp, bit_ki and the
   timing error free in every sample; any state of bit_phase and bit_second_half. The cover
-  task also assumes one restart, at the first sample, and the 64 kbit/s word.
+  task also assumes one restart, at the first sample, the 64 kbit/s word and a timing error
+  inside the detector's range, -2047 .. 2047.
 
 What the unit proofs do not cover: the write of a queued word into the RAM can meet a
 FULL page only if the write queue has not drained before the frame's close, which the
@@ -394,8 +401,9 @@ bt_inv_window_phase                 the phase is at least the samples of the cur
                                     2^(PHASE_W-24)
 ==================================  ========================================================
 
-The cover run starts from the restart state and assumes one restart and the 64 kbit/s word
-(the inputs only narrowed, so the traces are traces of the loop); the first mid comes 40
+The cover run starts from the restart state and assumes one restart, the 64 kbit/s word
+and timing errors the detector can give (the inputs only narrowed, so the traces are
+traces of the loop in a channel); the first mid comes 40
 samples after the restart, the retarded mid is reached in step 40, the suppressed crossing
 in step 41 and the boundary after it in step 80 (depth 85).
 

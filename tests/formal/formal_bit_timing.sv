@@ -70,6 +70,11 @@ module formal_bit_timing #(
   localparam signed [REF_W-1:0] REF_PHASE_TOP = TURN - 64'd1;
   localparam signed [REF_W-1:0] REF_RATE_UPPER = RATE_LIMIT;
   localparam signed [REF_W-1:0] REF_RATE_LOWER = -RATE_LIMIT;
+  // The detector's error lies in [-NORM_MAX, NORM_MAX] (a difference of two magnitudes of
+  // normalized sums); with it a step at mid leaves the phase at or above 2^(PHASE_W-12)
+  localparam signed [TED_W-1:0] ERROR_LOWEST = -NORM_MAX;
+  localparam signed [TED_W-1:0] ERROR_HIGHEST = NORM_MAX;
+  localparam [PHASE_W-1:0] PHASE_LOWEST_AT_MID = 1 << (PHASE_W - 12);
 
   // Partition A's timing fields: not reset (context), so they start from any value
   reg [PHASE_W-1:0] bit_phase_reg;
@@ -208,13 +213,15 @@ module formal_bit_timing #(
     end
   end
 
-  // Cover task only: from the restart state, one restart and the 64 kbit/s word (the fastest
-  // legal rate, so the first mid comes 40 samples after the restart). These assumptions only
-  // narrow the inputs, so a reached cover is still a trace of the loop.
+  // Cover task only: from the restart state, one restart, the 64 kbit/s word (the fastest
+  // legal rate, so the first mid comes 40 samples after the restart) and timing errors the
+  // detector can give. These assumptions only narrow the inputs, so a reached cover is
+  // still a trace of the loop in a channel.
 `ifdef BIT_TIMING_COVER
   always @(*) begin
     assume (restart == first_sample_reg);
     assume (bit_rate_word == BIT_RATE_MAX);
+    assume (timing_error >= ERROR_LOWEST && timing_error <= ERROR_HIGHEST);
   end
 `endif
 
@@ -245,6 +252,11 @@ module formal_bit_timing #(
   assert property (@(posedge clk) !mid_strobe || (bit_rate_adjust_next == ref_rate_at_mid));
   bt_rate_without_mid :
   assert property (@(posedge clk) mid_strobe || (bit_rate_adjust_next == bit_rate_adjust));
+  // In a channel only the upper bound of the clamp acts: with an error the detector can
+  // give, the phase after a step at mid stays at or above 2^(PHASE_W-12)
+  bt_phase_floor_in_channel :
+  assert property (@(posedge clk)
+      !mid_strobe || (timing_error < ERROR_LOWEST) || (bit_phase_next >= PHASE_LOWEST_AT_MID));
   bt_rate_in_range :
   assert property (@(posedge clk)
       (bit_rate_adjust >= -RATE_LIMIT) && (bit_rate_adjust <= RATE_LIMIT));
