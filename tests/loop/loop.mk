@@ -48,11 +48,14 @@ $(foreach name,$(LOOP_NAMES),$(eval $(call LOOP_TEST,$(name))))
 # steps per 1,000 bits at 1, 8 and 64 kbit/s, BER at 64 kbit/s against theory; and the
 # false-alignment rule of frame sync on the lines of use case 1 and the BER use case (made
 # from their scenarios, so the check also depends on those and on the transmitter) and on
-# links with the sync word copied into the payload.
-MODEL_LOOP_NAMES := acquisition_1k agc_steps ber false_lock
+# links with the sync word copied into the payload; LOCK within 256 bit periods plus three
+# frames at 1 kbit/s on 800 framed links whose timing starts 0.5 to 0.6 bit from the bit edge
+# (frames from the transmitter's formatter).
+MODEL_LOOP_NAMES := acquisition_1k agc_steps ber false_lock lock_1k
 MODEL_LOOP_SOURCES := $(addprefix $(ROOT)/tests/model/,usher_model.py loop_study.py)
 MODEL_LOOP_INPUTS_false_lock := $(addprefix $(ROOT)/tests/model/,usher_tx.py usher_stim.py) \
 	$(addprefix $(ROOT)/tests/cases/,top_acceptance.json usecase_ber_64k.json)
+MODEL_LOOP_INPUTS_lock_1k := $(ROOT)/tests/model/usher_tx.py
 
 define MODEL_LOOP_TEST
 TESTS += model_loop_$(1)

@@ -1,7 +1,7 @@
 # Loop settings study and model loop checks on NumPy BPSK links with the receiver model: the
 # loop settings table (specification, Loop settings and stability) and the false-alignment rule
 # of frame sync. MODE: study, acquisition_1k, acquisition (at --rate), agc_steps, ber, level_sweep,
-# false_lock; --row and --set run an alternative table row or model constant, never the
+# false_lock, lock_1k; --row and --set run an alternative table row or model constant, never the
 # specification's figures. Prints FIGURE lines, then PASS or FAIL; exits non-zero on FAIL.
 import argparse
 import json
@@ -87,9 +87,9 @@ class Link:
         """Line bit position (in bits) at a sample time; bit k spans [k, k + 1)."""
         return self.timing_phase + np.asarray(sample_time, dtype=np.float64) / self.samples_per_bit
 
-    def chunks(self):
-        for start in range(0, self.n_samples, CHUNK_SAMPLES):
-            n = np.arange(start, min(start + CHUNK_SAMPLES, self.n_samples), dtype=np.float64)
+    def chunks(self, size=CHUNK_SAMPLES):
+        for start in range(0, self.n_samples, size):
+            n = np.arange(start, min(start + size, self.n_samples), dtype=np.float64)
             symbol = 2.0 * self.bits[np.floor(self.position(n)).astype(np.int64)] - 1.0
             cycles = np.mod(n * self.cycles_per_sample, 1.0)
             wave = self.amplitude * symbol * np.cos(2 * math.pi * cycles + self.carrier_phase)
@@ -230,8 +230,12 @@ def worst(values):
     return None if any(v is None for v in values) else max(values)
 
 
+def figure_line(name, **values):
+    return "FIGURE %s %s" % (name, " ".join("%s=%s" % (k, v) for k, v in values.items()))
+
+
 def figure(name, **values):
-    line = "FIGURE %s %s" % (name, " ".join("%s=%s" % (k, v) for k, v in values.items()))
+    line = figure_line(name, **values)
     print(line, flush=True)
     return line
 
@@ -794,9 +798,107 @@ def mode_false_lock(pool, args, report):
                           copy_good_frames=sum(r["copy_good_frames"] for r in members)))
 
 
+# ---------------------------------------------------------------- LOCK time at 1 kbit/s
+# Requirements, use case 2: LOCK within 256 bit periods plus three frames of enable, under the
+# use case 1 conditions. Framed 1 kbit/s links whose timing starts 0.5 to 0.6 bit from the bit
+# edge, where the timing loop's pull-in takes longest (specification, Bit synchronizer).
+LOCK_SEED = ("lock-1k-timing-pullin", 251000)
+LOCK_RATE = 1000
+LOCK_LINKS = 800
+LOCK_SYNC = 0x1ACFFC1D
+LOCK_WORDS = (1, 4)                   # N uniform in 1 .. 4
+LOCK_LEAD_BITS = 300                  # random lead bits, uniform in 0 .. 300
+LOCK_TIMING_PHASE = (0.5, 0.6)        # bit, uniform
+LOCK_AMPLITUDE_LSB = (20.0, 68.0)     # carrier amplitude, uniform; the noise follows from 12 dB
+LOCK_RUN_BUDGETS = 2.0                # a link runs until its LOCK or for twice its budget
+LOCK_CHUNK_BITS = 16                  # samples made and run per step, so that a link stops at LOCK
+
+
+def lock_link(link_number):
+    """One framed 1 kbit/s link of the LOCK check: (Link, frame words, lead bits, offset, budget)."""
+    rng = np.random.default_rng(np.random.SeedSequence(LOCK_SEED[1], spawn_key=(link_number,)))
+    n_words = int(rng.integers(LOCK_WORDS[0], LOCK_WORDS[1] + 1))
+    lead = int(rng.integers(0, LOCK_LEAD_BITS + 1))
+    offset_hz = float(rng.uniform(*OFFSETS_HZ))
+    amplitude = float(rng.uniform(*LOCK_AMPLITUDE_LSB))
+    timing_phase = float(rng.uniform(*LOCK_TIMING_PHASE))
+    samples_per_bit = SAMPLE_RATE / LOCK_RATE
+    # Eb/N0 = A^2 Ns / (4 sigma^2): A 68 LSB gives sigma 604 LSB, so the ADC clips beyond 3.3 sigma only.
+    sigma = amplitude * math.sqrt(samples_per_bit / (4.0 * 10.0 ** (EBN0_DB / 10.0)))
+    budget = ACQUISITION_BUDGET_BITS + ACQUISITION_FRAMES * model.frame_bits(n_words)
+    run_bits = int(math.ceil(LOCK_RUN_BUDGETS * budget))
+    link = Link(LOCK_RATE, offset_hz, run_bits, np.random.SeedSequence(LOCK_SEED[1], spawn_key=(link_number, 1)),
+                sigma=sigma)
+    link.timing_phase = timing_phase
+    pieces = [rng.integers(0, 2, lead).astype(np.int64)]
+    total = lead
+    while total < run_bits + 2:
+        frame = usher_tx.format_frame(LOCK_SYNC, [int(w) for w in rng.integers(0, 1 << 16, n_words)])
+        pieces.append(frame.astype(np.int64))
+        total += len(frame)
+    link.bits = np.concatenate(pieces)
+    return link, n_words, lead, offset_hz, budget
+
+
+def run_lock_link(job):
+    """LOCK time of one link (bit periods from enable; None: not within its run)."""
+    link_number, constants = job
+    apply_constants(constants)
+    link, n_words, lead, offset_hz, budget = lock_link(link_number)
+    shifts = SHIFTS[LOCK_RATE]
+    settings = dict(bit_rate=bit_rate_word(LOCK_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
+                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=LOCK_SYNC,
+                    frame_len=n_words)
+    channel = model.ChannelModel(settings)
+    lock_bits = None
+    for start, samples in link.chunks(int(LOCK_CHUNK_BITS * link.samples_per_bit)):
+        channel.run(samples, start)
+        entries = [index for index, entering in channel.lock_events if entering]
+        if entries:
+            lock_bits = (entries[0] + 1) / link.samples_per_bit
+            break
+    return dict(link=link_number, frame_words=n_words, lead_bits=lead, offset_hz=offset_hz,
+                amplitude=link.amplitude, sigma=link.sigma,
+                timing_phase=link.timing_phase, lock_bits=lock_bits, budget=budget,
+                run_bits=link.n_samples / link.samples_per_bit)
+
+
+def mode_lock_1k(pool, args, report):
+    """LOCK within 256 bit periods plus three frames of enable at 1 kbit/s, on LOCK_LINKS
+    framed links with the timing phase in 0.5 .. 0.6 bit, +-200 Hz, 12 dB."""
+    links = 40 if args.quick else LOCK_LINKS
+    results = pool.map(run_lock_link, [(number, CONSTANTS) for number in range(links)], chunksize=4)
+    misses = []
+    for r in results:
+        # One line per link in the report file; only the misses are printed.
+        line = figure_line("model_lock_1k_link", link=r["link"], frame_words=r["frame_words"],
+                           lead_bits=r["lead_bits"], offset_hz="%+.1f" % r["offset_hz"],
+                           amplitude_lsb=fmt(r["amplitude"]), sigma_lsb=fmt(r["sigma"]),
+                           timing_phase="%.3f" % r["timing_phase"], lock_bits=fmt(r["lock_bits"]),
+                           budget=r["budget"])
+        report.add(line)
+        if r["lock_bits"] is None or r["lock_bits"] > r["budget"]:
+            misses.append(r)
+            print(line, flush=True)
+            report.fail("link %d (N = %d, %d lead bits, %+.1f Hz, timing phase %.3f bit): LOCK after %s bit "
+                        "periods, budget %d%s" % (r["link"], r["frame_words"], r["lead_bits"], r["offset_hz"],
+                                                  r["timing_phase"], fmt(r["lock_bits"]), r["budget"],
+                                                  "" if r["lock_bits"] is not None else
+                                                  " (run of %.0f)" % r["run_bits"]))
+    ratios = [(r["lock_bits"] / r["budget"] if r["lock_bits"] is not None else float("inf"), r) for r in results]
+    worst_ratio, worst_link = max(ratios, key=lambda item: item[0])
+    locked = [r["lock_bits"] for r in results if r["lock_bits"] is not None]
+    report.add(figure("model_lock_1k", seed=LOCK_SEED[0], rate=LOCK_RATE, links=len(results), misses=len(misses),
+                      limit=0, worst_lock_bits=fmt(worst_link["lock_bits"]), worst_budget=worst_link["budget"],
+                      worst_ratio="%.3f" % worst_ratio if worst_link["lock_bits"] is not None else "never",
+                      worst_link=worst_link["link"],
+                      median_lock_bits=fmt(float(np.median(locked)) if locked else None),
+                      median_ratio="%.3f" % float(np.median([ratio for ratio, _ in ratios]))))
+
+
 MODES = {"study": mode_study, "acquisition_1k": mode_acquisition_1k, "acquisition": mode_acquisition,
          "agc_steps": mode_agc_steps, "ber": mode_ber, "level_sweep": mode_level_sweep,
-         "false_lock": mode_false_lock}
+         "false_lock": mode_false_lock, "lock_1k": mode_lock_1k}
 
 
 def main(argv):
