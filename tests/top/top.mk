@@ -109,3 +109,10 @@ $(RESULTS)/top_false_lock.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock/expec
 $(RESULTS)/top_false_lock_clean.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock_clean/expected.txt
 	@$(RUN_TEST) top_false_lock_clean $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/false_lock_clean/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,false_lock_clean)
+
+# LOCK time at 1 kbit/s where the timing loop pulls in longest: seven channels whose line
+# timing starts 0.5 to 0.6 bit from the bit edge, each held to 256 bit periods plus three frames.
+TESTS += top_timing_pullin_1k
+$(RESULTS)/top_timing_pullin_1k.status: $(TOP_VERILATOR) $(TOP_BUILD)/timing_pullin_1k/expected.txt
+	@$(RUN_TEST) top_timing_pullin_1k $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/timing_pullin_1k/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,timing_pullin_1k)
