@@ -573,6 +573,14 @@ top_false_lock_clean   ``top_false_lock_clean.json``: the same payload rule on a
                        true boundary within 256 bit periods plus 10 frames of its enable and
                        deliver good frames to the end; first LOCK within the budget; checks
                        as top_false_lock.
+top_timing_pullin_1k   ``top_timing_pullin_1k.json``, use case 2 at 1 kbit/s where the timing
+                       loop pulls in longest (5.5): 7 channels at 1 kbit/s, N = 1 and 2, the
+                       line timing 0.504 to 0.599 bit from the bit edge, carrier offsets -191
+                       to +192 Hz, Eb/N0 12 dB, no timing offset or drift, steady multiplexer
+                       of 7 slots with every slot taken, 10 % sink stalls, 700 ms, 24.5
+                       million cycles. LOCK within 256 bit periods plus three frames on every
+                       channel (``lock_limit``), frames, truth, status records one for one,
+                       lock events at the model's samples.
 =====================  ======================================================================
 
 Seeds are named in the scenario files: the transmitter and multiplexer seed (``seed``),
@@ -659,6 +667,11 @@ top_false_lock_clean   3 false LOCKs on the copy (channels 0, 2 and 5; target 3)
                        per channel to the end; 131 frames and 151 status records matched;
                        s_smp_ready low in 0 cycles with every slot of the 7-slot multiplexer
                        taken, 0 hazard-rule mismatches; 0 gap cycles; 16 s CPU
+top_timing_pullin_1k   LOCK after 259.4, 260.4 and 385.3 bit periods on channels 0, 3 and 5
+                       (budgets 544, 496 and 544) and after 247.4 to 390.4 on the other four
+                       (budgets 496 and 544); 28 frames matched, 0 gap cycles, s_smp_ready
+                       never low; 24,540,033 cycles in 208 s of test time (4 min 6 s with the
+                       Verilator build and the stimulus)
 =====================  ======================================================================
 
 5.1 Cycle slips, sync-word errors and MISS_LIMIT
@@ -917,6 +930,42 @@ on the recovery check alone. Every frame and status record matched that model (9
 boundary" (5 of 5 and 3 of 7 channels, FAIL). With this tree's model the
 expected-frames step already fails on ``recovered``.
 
+5.5 Timing pull-in at 1 kbit/s
+------------------------------
+
+``top_timing_pullin_1k`` takes the LOCK budget of use case 2 to the top level at the rate
+and timing phase where the timing loop pulls in longest (specification, Bit synchronizer:
+the step at mid retards as well as advances the bit NCO). At 1 kbit/s a line whose bit
+edge lies 0.5 to 0.6 bit from the receiver's initial boundary (``timing_phase``) starts
+the early-late gate near the unstable zero of its error curve, and the loop has to move
+the boundary by about half a bit. The model loop check ``model_loop_lock_1k`` (doc/verification_loops.rst) measures
+the same budget on 800 such links in the receiver model; this scenario runs seven of them
+through the RTL.
+
+=======  ==  ============  ===========  =====  =======================================
+channel  N   timing phase  offset (Hz)  lead   drawn as
+                           bits
+=======  ==  ============  ===========  =====  =======================================
+0        2   0.510         +144         36     late with a one-sided step (below)
+1        1   0.504         +183         154    a drawn link of the region
+2        1   0.599         -191         56     a drawn link of the region
+3        1   0.541         +174         69     as channel 0
+4        2   0.507         +192         66     a drawn link of the region
+5        2   0.555         -24          162    as channel 0
+6        1   0.596         -186         199    a drawn link of the region
+=======  ==  ============  ===========  =====  =======================================
+
+The channels were chosen with the receiver model from 1,750 links drawn with the
+scenario's seed (N 1 or 2, timing phase 0.5 .. 0.6 bit, +-200 Hz, 0 .. 300 lead bits).
+Channels 0, 3 and 5 are links that lock after the budget (by 99 to 165 bit periods) when
+the step at mid cannot retard the NCO (a phase clamp at the half turn), so the scenario
+catches a timing loop that pulls in from this region only through its rate integrator;
+the other four lock in time either way. The 700 ms of line cover such a late LOCK, so
+that it is measured and flagged rather than missing, and leave frames to deliver after
+every LOCK in time. Checks: the scoreboard's lock time against 256 bit periods plus three frames of the
+enable (``lock_limit``), lock events, frames and status records against the model, frames
+marked good against the truth.
+
 6. Simulators
 =============
 
@@ -933,10 +982,10 @@ Icarus runs ``top_smoke_icarus`` only, and without:
 * random initial state: Icarus starts every variable at x; the monitor's "no unknown
   control output after reset" check covers the reset instead.
 * the smoke, acceptance, reset, sync-in-payload, full-rate, one-channel, max-length,
-  slip-and-misses, bit-slips, cfg-full-rate and both false-lock scenarios: Icarus
-  simulates this design far more slowly than Verilator, and those runs are 1.3, 40, 6,
-  3.2, 43.2, 2.9, 27.4, 5.3, 7.4, 5.2, 1.4 and 1.4 million cycles; its own smoke scenario
-  is about 0.3 million.
+  slip-and-misses, bit-slips, cfg-full-rate, both false-lock and the timing pull-in
+  scenarios: Icarus simulates this design far more slowly than Verilator, and those runs
+  are 1.3, 40, 6, 3.2, 43.2, 2.9, 27.4, 5.3, 7.4, 5.2, 1.4, 1.4 and 24.5 million cycles;
+  its own smoke scenario is about 0.3 million.
 
 7. Not covered here
 ===================

@@ -7,11 +7,12 @@ specification (Datapath arithmetic; Loop settings and stability) as acceptance t
 through the whole block: the stimulus goes through the top-level testbench (tb_top and its
 bus-functional models) into ``usher_demod``, and a probe bound into ``usher_demod`` traces
 every strobe. The figures are measured by ``make test`` (tests ``loop_*``, registered in
-``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Five model loop checks
+``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Six model loop checks
 (``model_loop_*``, same file) run the receiver model alone on many noise seeds, for the
 statistics that an RTL run cannot afford; two of them measure the false-alignment rule of
 frame sync, one on the lines of two use-case scenarios and on payload copies, one on a
-true LOCK whose payload carries the sync word.
+true LOCK whose payload carries the sync word; one measures the LOCK time of use case 2 on
+framed 1 kbit/s links.
 
 .. contents::
    :local:
@@ -251,6 +252,22 @@ model_loop_copy_true_lock
    exit measured with the copy, and on a LOCK boundary that differs from the state table
    (``FIGURE model_copy_true_lock`` per payload and point, ``model_copy_true_lock_run``
    per run).
+model_loop_lock_1k
+   LOCK within 256 bit periods plus three frames of enable (requirements, use case 2, under
+   the use case 1 conditions) at 1 kbit/s where the timing loop pulls in longest: 800
+   links from seed lock-1k-timing-pullin, the settings table's 1 kbit/s row, sync word
+   1ACFFC1D, N uniform in 1 .. 4, 0 .. 300 random lead bits, then frames of random data
+   (the transmitter's formatter), NRZ-L BPSK with no timing offset or drift, timing phase
+   uniform in 0.5 .. 0.6 bit (the line's bit edge half a bit or more from the receiver's
+   initial boundary), carrier offset uniform in +-200 Hz, random carrier phase, carrier
+   amplitude uniform in 20 .. 68 LSB with the noise set for Eb/N0 12 dB (sigma = A
+   sqrt(5000 / (4 Eb/N0)), 178 to 604 LSB, so the ADC clips beyond 3.3 sigma only). A link
+   runs until the model's first LOCK event, or for twice its budget; the LOCK time is (its
+   sample index + 1) / 5000 bit periods. It fails on every link whose LOCK comes after its
+   budget (496 bit periods at N = 1 to 640 at N = 4) or not within the run. Prints ``FIGURE
+   model_lock_1k`` (links, misses, the worst LOCK time with its budget and their ratio, the
+   median LOCK time and ratio) and a ``FIGURE model_lock_1k_link`` line for each miss; the
+   report file holds that line for every link.
 
 ``python3 tests/model/loop_study.py study`` (not in ``make test``) runs the whole table:
 the linear model at both band edges, acquisition, long runs and a level sweep down to
@@ -330,6 +347,10 @@ model_loop_copy_true_lock   PASS    copy at payload bit 4, 6, 7, 8 and 12 dB: 28
                                     exit and at most 5,148 bit periods after the first candidate
                                     (bound 5,184); no MISS_LIMIT exit. Random payload: no exit by
                                     the rule (limit 0). 3 min 32 s with ``--jobs 2``
+model_loop_lock_1k          PASS    800 links at 1 kbit/s, timing phase 0.5 .. 0.6 bit: 0 LOCKs
+                                    after the budget (limit 0); worst LOCK 487.5 bit periods
+                                    against its 496 (0.983 of the budget, N = 1), median 393.4
+                                    (0.680 of the budget). 2 min 25 s with ``--jobs 2``
 ==========================  ======  ===================================================================
 
 The BER of the RTL at 6, 7 and 8 dB is measured by ber_64k (doc/verification_usecases.rst):
