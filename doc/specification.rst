@@ -520,8 +520,8 @@ from the centre to an edge.
 Measured (``make test``): after the 256-bit budget at 12 dB the RTL made no gain step
 at 1 kbit/s (three channels, 1,044 bits each), one in 10,144 bits on one of two 8 kbit/s
 channels and none at 64 kbit/s (82,944 bits each; loop_agc_steps, limit one per 1,000
-bits); the model (model_loop_agc_steps, 12 links of 4,000 bits per rate) made 1, 2 and
-0 steps in 44,925 bits at 1, 8 and 64 kbit/s, 0.02, 0.05 and 0 per 1,000 bits. The
+bits); the model (model_loop_agc_steps, 12 links of 4,000 bits per rate) made 0, 3 and
+0 steps in 44,925 bits at 1, 8 and 64 kbit/s, 0, 0.07 and 0 per 1,000 bits. The
 former shift-only AGC (factor-2 steps, band 512 to 1280) made 50 steps in the 25,344
 bits after the budget of a 64 kbit/s, -200 Hz channel of loop_acquisition.
 
@@ -533,8 +533,10 @@ highest set bit of W::
 With AGC_INIT_OFFSET = 7 this is the former initial shift; it puts a half-scale
 input within one octave of the band at every rate, and the fast gear closes the rest
 (about 40 bit periods at 12 dB; 40 dB below that level the carrier still settles
-within 128 to 234 bit periods at the five table rates in the model study,
-``loop_study.py study``).
+within 119 to 203 bit periods at the five table rates in the model study,
+``loop_study.py study``, and the timing within 149 to 183 bit periods at 1 to
+32 kbit/s, while one 64 kbit/s link settles its timing at 256.4, just past the
+256-bit budget).
 
 5.6 Costas loop and frequency aid (usher_costas_loop, usher_fll)
 -----------------------------------------------------------------
@@ -592,15 +594,16 @@ average sits far above CL_ON at 12 dB (about 700); a rotating phase spreads the 
 evenly between the arms and the average goes to zero. The two thresholds are the
 hysteresis. At 6 dB the locked average falls to about 0.6 M (about 400) with a noise
 of about 70, which is why CL_OFF sits well below CL_ON: with CL_OFF = 192 the
-detector dropped 442 times in 158,000 bits at 64 kbit/s and 6 dB, each drop putting
-the frequency aid and the fast AGC gear back into the loop (BER loss 0.49 dB), with
-128 it drops 21 times (0.41 dB; model_loop_ber, ``loop_study.py ber --set
+detector dropped 399 times in 158,000 bits at 64 kbit/s and 6 dB, each drop putting
+the frequency aid and the fast AGC gear back into the loop (BER loss 0.48 dB), with
+128 it drops 24 times (0.45 dB; model_loop_ber, ``loop_study.py ber --set
 CL_OFF=192``); at 12 dB it did not drop after the budget in any model or RTL run. A
-32-half-bit average (CL_AVG_SHIFT = 5) removed the last drops at 6 dB with the same
-BER, but the detector set 11 bit periods later at 1 kbit/s (mean 71 against 60 of 40
-links, ``loop_study.py acquisition_1k --set CL_AVG_SHIFT=5``), so the average stays
-at 16 half bits. The detector steers the frequency aid (5.6) and the AGC gear (5.5), and is
-exported in the status records.
+32-half-bit average (CL_AVG_SHIFT = 5) removed the last drops at 6 dB at about the
+same BER (0.43, 0.33 and 0.42 dB at 6, 7 and 8 dB, against 0.45, 0.33 and 0.34;
+``loop_study.py ber --set CL_AVG_SHIFT=5``), but the detector set 11 bit periods
+later at 1 kbit/s (mean 70 against 59 of 40 links, ``loop_study.py acquisition_1k
+--set CL_AVG_SHIFT=5``), so the average stays at 16 half bits. The detector steers
+the frequency aid (5.6) and the AGC gear (5.5), and is exported in the status records.
 
 5.8 Bit synchronizer (usher_bit_sync)
 -------------------------------------
@@ -684,52 +687,63 @@ bit rate       Ns        carrier_kp  carrier_ki  carrier_kf  bit_kp  bit_ki
 From 2 to 32 kbit/s the timing rows keep log2(Ns) - bit_ki constant, so K2 of the
 timing loop is the same at every rate: with M about 800, K1 = 0.049 and K2 =
 0.00047 per bit, zeta = K1 / (2 sqrt(K2)) = 1.1. These integral shifts are one step
-larger than the first table's (K2 0.00093, zeta 0.8), because under noise the rate
-integrator carries more of the timing correction than the linear model says (below):
-at 8 kbit/s the links whose timing settled after the budget at 12 dB went from 5 to
-3 of 40 (``loop_study.py acquisition --rate 8000``, with ``--row 8000:3,4,0,3,10`` for
-the former row); at 2 kbit/s it made no difference (2 of 40 either way). At 1 kbit/s
+larger than the first table's (K2 0.00093, zeta 0.8), a choice made against the former
+one-sided phase clamp at mid, under which the rate integrator carried part of the timing
+correction; with the two-sided step of 5.8 the acquisition runs no longer tell the two
+rows apart: at 8 kbit/s no link of 40 settles its timing after the budget at 12 dB with
+either row (worst 168.5 and 174.5 bit periods; ``loop_study.py acquisition --rate
+8000``, with ``--row 8000:3,4,0,3,10`` for the former row), and at 2 kbit/s none either
+(worst 132.4 and 132.5; ``--rate 2000``, with ``--row 2000:3,4,2,3,12``). At 1 kbit/s
 bit_ki = 13 (zeta 0.8): in model_loop_acquisition_1k (40 links at +-200 Hz, 12 dB)
-the carrier settles within 100 bit periods (median 56) with no slip, and the timing of
-2 links settles after the budget (worst 553 bit periods); with bit_ki = 12 4 links, one
-of them never within the 16-bit window, and with 14 5 links (``--row
-1000:3,5,3,3,12``, ``--row 1000:3,5,3,3,14``).
+the carrier settles within 82.1 bit periods (median 50.8) with no slip, and the
+timing of every link settles within the budget (worst 150.6 bit periods); with
+bit_ki = 12 2 links settle after it (worst 512.2), and with 14 none (worst 101.4,
+carrier worst 90.6; ``--row 1000:3,5,3,3,12``, ``--row 1000:3,5,3,3,14``), so on
+these runs 14 settles the timing as well as 13.
 
-Timing loop under noise. At mid the phase clamp of 5.8 leaves less than one sample of
-phase below the crossing, so the proportional step can advance the NCO by up to half
-a bit but barely retard it; at 1 to 8 kbit/s a noise step (about 0.1 to 0.7 half bit
-of phase at 12 dB) is larger than that room, negative steps are cut, and the rate
-integrator settles at a negative offset (about -0.3 % of W at 1 kbit/s) that balances
-the one-sided steps. The timing then wanders by about 0.04 bit RMS and now and then
-leaves the 1/8-bit window for tens of bits; in the long runs of the study (2,000 bits
-at 1 kbit/s, 12 dB) one link of 4 repeated a bit. This is a limit of the structure
-of 5.8, not of the settings, which only reduce it.
+Timing loop under noise. A step at mid moves the coming boundary by up to half a bit
+either way (5.8), so noise steps of both signs act in full and the rate integrator does
+not have to balance cut steps: the timing wanders only by the noise of a symmetric
+second-order loop. In the study at 12 dB (``loop_study.py study``, 16 links of 600 bits
+per rate) the timing RMS after the budget is at most 0.045, 0.056, 0.037, 0.039 and
+0.033 bit at 1, 2, 8, 32 and 64 kbit/s, and in its long runs (4 links each of 2,000,
+3,000, 8,000, 20,000 and 20,000 bits) 0.037, 0.031, 0.033, 0.034 and 0.024 bit. No
+link slipped a bit, the 1 kbit/s long runs included (their timing settles within
+99.5 bit periods), and after the budget the 16-bit timing window of these runs stayed
+inside the 1/8-bit band on every link but one: a 32 kbit/s 20,000-bit link whose
+window left the band once late in the run (timing settle figure 16,674 bit periods),
+without a slip or a bit error.
 
 At 64 kbit/s a 200 Hz offset is only 0.56 degree per update, so the carrier loop is
 two proportional steps narrower than at 32 kbit/s (kp = 6, ki = 6: K1 = 0.06, K2 =
 0.00057, zeta 1.25 with M about 800). The first table's kp = 4, ki = 3 let the
 frequency estimate wander 25 Hz RMS (BER about 0.75 dB from theory at 6 to 8 dB, make
-test, ber_64k); kp = 6, ki = 5 with the fine-step AGC still 17.6 Hz RMS, and in 6,000-bit model runs
-its 16-bit window mean peaked at 57.7 Hz, beyond the 50 Hz settle band, so that one
-link of 40 counted as settled only after 5,111 bit periods; ki = 6 halves the RMS
-(8.8 Hz, peak 29.8 Hz) and settles within 212 bit periods (median 111; ``loop_study.py
-acquisition --rate 64000 --bits 6000``, with ``--row 64000:6,5,0,4,10`` for ki = 5).
+test, ber_64k); kp = 6, ki = 5 with the fine-step AGC still 17.5 Hz RMS, and in 6,000-bit model runs
+its 16-bit window mean peaked at 56.7 Hz, beyond the 50 Hz settle band, so that 11
+links of 40 counted as settled only after the budget, the worst after 5,351 bit periods;
+ki = 6 halves the RMS (8.8 Hz, peak 30.4 Hz) and settles within 203.5 bit periods
+(median 110.8; ``loop_study.py acquisition --rate 64000 --bits 6000``, with ``--row
+64000:6,5,0,4,10`` for ki = 5).
 The timing row at 64 kbit/s is one proportional and two integral steps narrower than
 the rule above (K1 = 0.024, K2 = 0.00012, zeta 1.1): its timing jitter dominated the
 implementation loss. In the model at 6, 7 and 8 dB (model_loop_ber, 8 links of 20,000
-bits) the loss is 0.41, 0.32 and 0.36 dB, timing RMS 0.041 to 0.033 bit (through the
+bits) the loss is 0.45, 0.33 and 0.34 dB, timing RMS 0.042 to 0.034 bit (through the
 RTL 0.45, 0.44 and 0.24 dB, make test, ber_64k); with the first
-table's bit_kp = 3, bit_ki = 7 it was 0.95, 0.75 and 0.67 dB (``loop_study.py ber --row
-64000:6,5,0,3,7``). With carrier_ki = 5, bit_kp = 5 and bit_ki = 10 gave 0.33, 0.28 and
-0.39 dB but left the timing of 7 of 40 600-bit links at 12 dB outside the budget; the
-row above leaves 1 (worst 280 bit periods; 3 of 40 in 6,000-bit runs, worst 331).
+table's bit_kp = 3, bit_ki = 7 it is 0.80, 0.66 and 0.79 dB (``loop_study.py ber --row
+64000:6,5,0,3,7``). With carrier_ki = 5, bit_kp = 5 and bit_ki = 10 gave 0.37, 0.29 and
+0.32 dB but left the timing of 4 of 40 600-bit links at 12 dB outside the budget (worst
+391.6; ``loop_study.py ber`` and ``loop_study.py acquisition --rate 64000``, each with
+``--row 64000:6,5,0,5,10``); the row above leaves none (worst 154.4 bit periods; none
+of 40 in 6,000-bit runs either, worst 233.6).
 
 The narrower 64 kbit/s loops widen the spread of the acquisition figures between noise
 seeds: loop_level_sweep's check that every level settles within 64 bit periods of the
 80 LSB channel fails (every level locks and keeps its AGC band), and the model meets it
-in none of 12 seed sets (``loop_study.py level_sweep``), nor with the first table's row;
-only the wide row 6, 5, 12, 3, 9 (frequency aid off) met it in 4 of 12, at 0.64, 0.55 and
-0.56 dB of BER loss. The requirements' figures (acquisition, BER) decided the row.
+in none of 12 seed sets (``loop_study.py level_sweep``), nor with the first table's row
+(``--row 64000:6,5,0,3,7``); only the wide row 6, 5, 12, 3, 9 (frequency aid off) met it
+in 3 of 12, at 0.62, 0.57 and 0.63 dB of BER loss (``--row 64000:6,5,12,3,9``, with
+``loop_study.py ber`` for the loss). The requirements' figures (acquisition, BER)
+decided the row.
 
 For another rate, use the row with the nearest Ns on a log scale. The stability
 sweep and the acquisition figures of these settings are measured by ``make
