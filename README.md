@@ -175,17 +175,21 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
   of 0.55 to 0.64 dB, so the row that the acquisition and BER figures favour stays.
   Re-drawing the same noise and phases at every level would isolate the level, but that
   changes the test and is not done.
-- **Timing loop: the phase clamp at mid-bit cuts retarding steps**, so the timing
-  wanders about 0.04 bit RMS at 1 to 8 kbit/s. In the receiver model at 12 dB the timing
-  misses the 256-bit settle budget on 2 of 40 links at 1 kbit/s and 3 of 40 at 8 kbit/s,
-  and in one of four 2,000-bit runs at 1 kbit/s a bit was repeated. A slipped bit puts
-  the next sync word one bit off, which the sync-word check at cfg makes a miss, so the
-  frame closes with sum_ok low and the channel falls back to SCAN after MISS_LIMIT
-  misses: frames are lost, none is marked good (top_bit_slips drives such slips on the
-  line). loop_stability and loop_agc_steps print
-  timing settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit
-  periods; printed, not checked; no slip and no bit error in those runs). This is a
-  limit of the bit synchronizer's structure (specification, Bit synchronizer).
+- **Timing loop: rare late timing settle figures**. The timing step at mid retards as
+  well as advances (specification, Bit synchronizer). In the receiver model at 12 dB the
+  timing of every link settles within the 256-bit budget in model_loop_acquisition_1k (40
+  links) and in `loop_study.py acquisition` at 2, 8 and 64 kbit/s (40 links each); no run
+  of `loop_study.py study` slipped a bit; but in that study one 32 kbit/s 20,000-bit
+  link's 16-bit timing window left the 1/8-bit band once late in the run (settle figure
+  16,674 bit periods; no slip, no bit error), and one 64 kbit/s link 40 dB below the
+  nominal level settled its timing at 256.4 bit periods, just past the budget. A slipped
+  bit, should one occur, puts the next sync word one bit off, which the sync-word check
+  at cfg makes a miss, so the frame closes with sum_ok low and the channel falls back to
+  SCAN after MISS_LIMIT misses: frames are lost, none is marked good (top_bit_slips
+  drives such slips on the line). loop_stability and loop_agc_steps printed timing
+  settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit periods;
+  printed, not checked; no slip and no bit error in those runs); those runs were of the
+  RTL before the timing step at mid could retard and have not been repeated since.
 - **Two cycle slips in one frame slot can leave a complemented frame marked good**: the
   frame close catches a single Costas cycle slip anywhere in a frame (its sync word, its
   data, the next sync word). With one slip in a frame's sync word and a second between
