@@ -687,10 +687,8 @@ bit rate       Ns        carrier_kp  carrier_ki  carrier_kf  bit_kp  bit_ki
 From 2 to 32 kbit/s the timing rows keep log2(Ns) - bit_ki constant, so K2 of the
 timing loop is the same at every rate: with M about 800, K1 = 0.049 and K2 =
 0.00047 per bit, zeta = K1 / (2 sqrt(K2)) = 1.1. These integral shifts are one step
-larger than the first table's (K2 0.00093, zeta 0.8), a choice made against the former
-one-sided phase clamp at mid, under which the rate integrator carried part of the timing
-correction; with the two-sided step of 5.8 the acquisition runs no longer tell the two
-rows apart: at 8 kbit/s no link of 40 settles its timing after the budget at 12 dB with
+larger than the first table's (K2 0.00093, zeta 0.8); the acquisition runs do not tell
+the two rows apart: at 8 kbit/s no link of 40 settles its timing after the budget at 12 dB with
 either row (worst 168.5 and 174.5 bit periods; ``loop_study.py acquisition --rate
 8000``, with ``--row 8000:3,4,0,3,10`` for the former row), and at 2 kbit/s none either
 (worst 132.4 and 132.5; ``--rate 2000``, with ``--row 2000:3,4,2,3,12``). At 1 kbit/s
@@ -699,7 +697,19 @@ the carrier settles within 82.1 bit periods (median 50.8) with no slip, and the
 timing of every link settles within the budget (worst 150.6 bit periods); with
 bit_ki = 12 2 links settle after it (worst 512.2), and with 14 none (worst 101.4,
 carrier worst 90.6; ``--row 1000:3,5,3,3,12``, ``--row 1000:3,5,3,3,14``), so on
-these runs 14 settles the timing as well as 13.
+these runs 14 settles the timing as well as 13; both meet every figure of this section,
+and the row keeps 13.
+
+LOCK from any timing phase at 1 kbit/s. A timing phase near half a bit puts the
+estimated boundary near the unstable null of the early-late detector, where its gain
+is small, so the pull-in is slow and the rate integrator winds up on the way; the
+retarding half of the step (5.8) brings the strobe back once it passes the bit edge.
+model_loop_lock_1k runs 800 framed links at 1 kbit/s with the timing phase between 0.5
+and 0.6 bit (amplitude 20 to 68 LSB, +-200 Hz, 12 dB, N = 1 to 4, 0 to 300 random lead
+bits): every link reaches LOCK within 256 bit periods plus three frames of the enable
+(median 0.68 of its budget, worst 487.5 bit periods of 496, a link whose first sync
+word starts after 256 bit periods of lead bits). top_timing_pullin_1k runs seven such
+channels through the RTL.
 
 Timing loop under noise. A step at mid moves the coming boundary by up to half a bit
 either way (5.8), so noise steps of both signs act in full and the rate integrator does
