@@ -707,8 +707,9 @@ retarding half of the step (5.8) brings the strobe back once it passes the bit e
 model_loop_lock_1k runs 800 framed links at 1 kbit/s with the timing phase between 0.5
 and 0.6 bit (amplitude 20 to 68 LSB, +-200 Hz, 12 dB, N = 1 to 4, 0 to 300 random lead
 bits): every link reaches LOCK within 256 bit periods plus three frames of the enable
-(median 0.68 of its budget, worst 487.5 bit periods of 496, a link whose first sync
-word starts after 256 bit periods of lead bits). top_timing_pullin_1k runs seven such
+(median 0.68 of its budget; worst 487.5 bit periods of 496, on a link with 296 lead
+bits and N = 1, whose first sync word ends at bit 328, so that LOCK two frames later is
+the earliest the frame synchronizer allows). top_timing_pullin_1k runs seven such
 channels through the RTL.
 
 Timing loop under noise. A step at mid moves the coming boundary by up to half a bit
