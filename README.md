@@ -175,17 +175,21 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
   of 0.55 to 0.64 dB, so the row that the acquisition and BER figures favour stays.
   Re-drawing the same noise and phases at every level would isolate the level, but that
   changes the test and is not done.
-- **Timing loop: the phase clamp at mid-bit cuts retarding steps**, so the timing
-  wanders about 0.04 bit RMS at 1 to 8 kbit/s. In the receiver model at 12 dB the timing
-  misses the 256-bit settle budget on 2 of 40 links at 1 kbit/s and 3 of 40 at 8 kbit/s,
-  and in one of four 2,000-bit runs at 1 kbit/s a bit was repeated. A slipped bit puts
-  the next sync word one bit off, which the sync-word check at cfg makes a miss, so the
-  frame closes with sum_ok low and the channel falls back to SCAN after MISS_LIMIT
-  misses: frames are lost, none is marked good (top_bit_slips drives such slips on the
-  line). loop_stability and loop_agc_steps print
-  timing settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit
-  periods; printed, not checked; no slip and no bit error in those runs). This is a
-  limit of the bit synchronizer's structure (specification, Bit synchronizer).
+- **Timing loop: rare late timing settle figures**. The timing step at mid retards as
+  well as advances (specification, Bit synchronizer). In the receiver model at 12 dB the
+  timing of every link settles within the 256-bit budget in model_loop_acquisition_1k (40
+  links) and in `loop_study.py acquisition` at 2, 8 and 64 kbit/s (40 links each); no run
+  of `loop_study.py study` slipped a bit; but in that study one 32 kbit/s 20,000-bit
+  link's 16-bit timing window left the 1/8-bit band once late in the run (settle figure
+  16,674 bit periods; no slip, no bit error), and one 64 kbit/s link 40 dB below the
+  nominal level settled its timing at 256.4 bit periods, just past the budget. A slipped
+  bit, should one occur, puts the next sync word one bit off, which the sync-word check
+  at cfg makes a miss, so the frame closes with sum_ok low and the channel falls back to
+  SCAN after MISS_LIMIT misses: frames are lost, none is marked good (top_bit_slips
+  drives such slips on the line). loop_stability and loop_agc_steps printed timing
+  settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit periods;
+  printed, not checked; no slip and no bit error in those runs); those runs were of the
+  RTL before the timing step at mid could retard and have not been repeated since.
 - **Two cycle slips in one frame slot can leave a complemented frame marked good**: the
   frame close catches a single Costas cycle slip anywhere in a frame (its sync word, its
   data, the next sync word). With one slip in a frame's sync word and a second between
@@ -210,14 +214,26 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
   bit, so on a poor line four failed 32-word frames in a row also end a true LOCK
   (reasoned from the specification's figures, not tested); at the default SYNC_ERRS = 2
   the receiver model saw no suspect frame on a true alignment in the use case 1 and BER
-  runs (`model_loop_false_lock`). A false LOCK whose true sync word never passes within
-  SYNC_ERRS (the transmitter's word differs from the configured one by more) is not
-  left. With random lead bits no link of the model or of the top-level scenarios locked
-  on the copy (the loops settle before the first true sync word), so the clean-line
-  scenario starts the line mid-frame (`lead_frame`); the 9-frame recovery bound from a
-  candidate in CHECK or VERIFY is reached at the top level only on that clean line, the
-  7-frame bound from a LOCK slot after sync-word errors. At an exit on an inverted word
-  the status record shows that word's low error count beside the unflipped polarity.
+  runs, whose payloads are random (`model_loop_false_lock`). A payload that carries the
+  sync word at a fixed place makes every failed frame of a true LOCK suspect, at any
+  SYNC_ERRS: on a poor line four failed frames in a row end the true LOCK, SCAN takes the
+  copy first, and the LOCK on the true boundary returns 9 frame slots after the exit (at
+  each of the 41 exits below), 4 of them sent on the copy's alignment with sum_ok low
+  (counted below among the frames not delivered on the true boundary). Receiver model,
+  64 kbit/s, 32-word frames, the copy at payload bit 4, 400 frames per point (`make test`,
+  model_loop_copy_true_lock): true LOCKs ended by the rule, frames not delivered on the
+  true boundary, good frames (with a random payload in brackets): 6 dB 28, 253, 16 (53);
+  7 dB 13, 123, 136 (195); 8 dB 0, 8, 332 (332); 12 dB 0, 8, 392 (392). 8 of the frames not
+  delivered at each point are those of the acquisition, as with the random payload. The
+  rule stays: without it a LOCK on the copy would never end. A false LOCK whose true
+  sync word never passes within SYNC_ERRS (the transmitter's word differs from the
+  configured one by more) is not left. With random lead bits no link of the model or of
+  the top-level scenarios locked on the copy first (the loops settle before the first
+  true sync word), so the clean-line scenario starts the line mid-frame (`lead_frame`);
+  the 9-frame recovery bound from a candidate in CHECK or VERIFY is reached at the top
+  level only on that clean line, the 7-frame bound from a LOCK slot after sync-word
+  errors. At an exit on an inverted word the status record shows that word's low error
+  count beside the unflipped polarity.
 - **Frame close costs**: every frame goes out 32 bit periods after its sum1 word; a good
   frame whose next sync word has more than SYNC_ERRS bit errors goes out with sum_ok low
   (about 7e-5 of the frames at 6 dB Eb/N0); a frame whose slot has not closed when a cfg
