@@ -181,14 +181,14 @@ usher_fifo          fifo_no_push_when_full,              never pushed while full
 usher_fifo          fifo_ready_not_full,                 s_ready is not full, m_valid is not empty            ready_is_not_full, valid_is_not_empty
                     fifo_valid_not_empty
 usher_fifo          fifo_head_in_order                   the head is the oldest entry not yet popped          head_held; data-order scoreboard (immediate)
-usher_bit_nco       bt_one_strobe (formal_bit_timing)    at most one strobe (mid or boundary) per sample,     (none: no bound checker states the bit-timing
-                                                         from any state                                       properties yet, 1.4)
-usher_bit_nco       bt_nco_sum_not_negative,             bit_sum >= 0; boundary, mid (flag clear, phase       (none)
-                    bt_nco_boundary, bt_nco_mid,         below the half turn, sum at or above it), advanced
-                    bt_nco_phase_advanced,               phase and advanced second-half flag as the Bit
+usher_bit_nco       bt_one_strobe (formal_bit_timing)    at most one strobe (mid or boundary) per sample,     usher_bit_timing_checker (in usher_demod):
+                                                         from any state                                       a_bt_one_strobe
+usher_bit_nco       bt_nco_sum_not_negative,             bit_sum >= 0; boundary, mid (flag clear, phase       usher_bit_timing_checker: a_bt_second_half_advanced,
+                    bt_nco_boundary, bt_nco_mid,         below the half turn, sum at or above it), advanced   a_bt_mid_in_first_half (mid only with the flag
+                    bt_nco_phase_advanced,               phase and advanced second-half flag as the Bit       clear); the other equations in unit_bit_nco
                     bt_nco_second_half                   NCO's equations
-usher_bit_sync      bt_phase_at_mid,                     at mid bit_phase_next = clamp(advanced + step, 0,    (none)
-                    bt_phase_without_mid                 2^PHASE_W - 1), the step from any timing error and
+usher_bit_sync      bt_phase_at_mid,                     at mid bit_phase_next = clamp(advanced + step, 0,    usher_bit_timing_checker: a_bt_phase_next_at_mid,
+                    bt_phase_without_mid                 2^PHASE_W - 1), the step from any timing error and   a_bt_phase_next_pass
                                                          bit_kp; without mid the advanced phase
 usher_bit_sync      bt_phase_floor_in_channel            with a timing error the detector can give (-2047 or  (none)
                                                          more), the phase after a step at mid stays at or
@@ -197,18 +197,18 @@ usher_bit_sync      bt_phase_floor_in_channel            with a timing error the
 usher_bit_sync      bt_rate_at_mid,                      the rate integrator: clamp(adjust + rate step,       (none)
                     bt_rate_without_mid,                 -RATE_LIMIT, RATE_LIMIT) at mid, held elsewhere,
                     bt_rate_in_range                     always inside the clamp
-bit-timing loop     bt_no_mid_after_mid                  no mid follows a mid without a boundary between,     (none)
-                                                         from any state
-bit-timing loop     bt_mid_when_expected,                after a restart the strobes strictly alternate mid,  (none)
-                    bt_boundary_when_expected            boundary, mid, ...; from any state, after the first
-                                                         strobe
+bit-timing loop     bt_no_mid_after_mid                  no mid follows a mid without a boundary between,     usher_bit_timing_checker: a_bt_mid_after_boundary
+                                                         from any state                                       (per channel, from its restart sample on)
+bit-timing loop     bt_mid_when_expected,                after a restart the strobes strictly alternate mid,  usher_bit_timing_checker: a_bt_mid_after_boundary,
+                    bt_boundary_when_expected            boundary, mid, ...; from any state, after the first  a_bt_boundary_after_mid (per channel, from its
+                                                         strobe                                               restart sample on)
 bit-timing loop     bt_first_half_window,                a first half window (ends at mid) lasts at most      (none)
                     bt_second_half_window                ceil(2^(PHASE_W-1) / (BIT_RATE_MIN - 512 *
                                                          2^(PHASE_W-24))) samples (2,951 at PHASE_W = 24), a
                                                          second half (ends at boundary) at most twice that
                                                          (5,902), counted from a restart or a strobe
-bit-timing loop     bt_cover_retarded_mid,               reached from the restart state: a mid whose step     (none)
-                    bt_cover_suppressed_crossing,        puts the phase below the half turn, the second
+bit-timing loop     bt_cover_retarded_mid,               reached from the restart state: a mid whose step     cover points cp_bit_retard_below_half,
+                    bt_cover_suppressed_crossing,        puts the phase below the half turn, the second       cp_bit_second_half_below_half (make coverage)
                     bt_cover_boundary_after_suppressed   crossing of the half turn with the flag set and no
                     (cover task, run bit_timing_cover)   strobe, and the boundary that ends that bit
 ==================  ===================================  ===================================================  ====================================================
@@ -428,8 +428,12 @@ What this proof does not cover: the detector and the decision of usher_bit_sync 
 timing error is free); the packing of partition A and its write-back through the pipeline
 in usher_demod (the harness writes the three fields back itself); the integrator sums
 over a window of these lengths (Integrate and dump gives the margin, not this proof);
-PHASE_W = 21 .. 27, not run. No bound checker states these properties as concurrent SVA
-yet, so they have no SVA twin in Verilator.
+PHASE_W = 21 .. 27, not run. In Verilator, ``usher_bit_timing_checker`` (bound into
+usher_demod) states part of them again as concurrent SVA on the pipeline's P1 and P7
+signals (the twin column above), in every top-level and loopback build; the mid and
+boundary order it checks per channel from the channel's restart sample on, with the
+channel's context written back by the pipeline, which this proof leaves out. The window
+bounds, the rate integrator and the floor of the phase in a channel have no twin.
 
 2. make coverage
 ================
