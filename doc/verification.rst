@@ -80,6 +80,11 @@ usher_sts_protocol         record stable until ready, low after reset, record kn
 _checker.sv                the field ranges of a frame boundary (no state CHECK, at most
                            32 sync errors, misses below MISS_LIMIT and only in LOCK, AGC
                            code at most AGC_CODE_MAX, channel below CHANNELS)
+tests/checkers/            bit-timing checker bound into usher_demod (by
+usher_bit_timing           usher_bind_datapath.sv): at P1 a mid only with the channel's
+_checker.sv                bit_second_half clear, at most one strobe, the flag's equation;
+                           at P7 the phase written by the clamp at mid; per channel the
+                           strobes alternate mid, boundary from the restart sample on
 =========================  ===============================================================
 
 2. Bus-functional models and monitor

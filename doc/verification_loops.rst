@@ -371,12 +371,13 @@ Known issues and weaknesses found by these tests:
   at every level. Not resolved: the check needs either the same noise and phases on
   every level (the stimulus writer draws them per channel) or a tolerance derived from
   the seed spread, which is a change of the test and not made here.
-* Timing loop under noise (specification, Loop settings and stability): the phase
-  clamp of the early-late gate lets the proportional step advance but barely retard the
-  NCO at 1 to 8 kbit/s. The timing of 2 of 40 1 kbit/s model links and 3 of 40 8 kbit/s
-  links settles after the 256-bit budget at 12 dB, and in the study's 2,000-bit runs at
-  1 kbit/s one link of 4 repeated a bit (``loop_study.py study``, long runs). The RTL
-  runs above did not show it.
+* Timing loop under noise (specification, Loop settings and stability): the step at mid
+  advances and retards the NCO (bit_second_half), so the timing wanders only by the noise
+  of a symmetric loop. In the study's runs (``loop_study.py study``) no link slipped a bit;
+  two late settle figures remain: a 32 kbit/s 20,000-bit link whose 16-bit timing window
+  left the 1/8-bit band once late in the run (without a slip or a bit error), and a
+  64 kbit/s link 40 dB below the nominal level that settled its timing at 256.4 bit
+  periods. Slipped bits on the line are driven by top_bit_slips.
 * The settle bands (50 Hz, 30 degrees, 1/8 bit, 16-bit window) were chosen after the
   first runs had been seen; the 256-bit limit is the requirement's.
 
