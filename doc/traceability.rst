@@ -35,25 +35,29 @@ files; ``tests/gls/gls_mod.mk``. For the other tests named, the entries rest on
 their test plans, their check scripts and the verdicts and ``FIGURE`` lines of their
 logs; their testbenches were not read for this document.
 
-Logs read. The log of one full ``.ci/run`` of this release on a clean clone (``make
-lint``, ``test``, ``elab``, ``coverage``, ``formal``, ``mutants``) and the log and
-``FIGURE`` lines of each of its tests: the "run read" below is that run, and the `Test
-run read`_ section gives its verdicts. The clone's ``rtl/`` is this tree's, file for file;
-its tests differ in three places: top_bit_slips was registered after the run, the coverage
-runs now add the mixer at SMP_W = 8, and the mutant table's c04 reason was corrected.
-Read as well, of runs made alone on this tree afterwards: the log of top_bit_slips, the
-log of ``make coverage`` with the mixer at SMP_W = 8, and the log of the gate-level and
-power targets (``gls-synth``, ``gls-routed``, ``gls-xprop-synth``, ``gls-xprop-routed``,
-``power``) on the netlists of the sign-off layout. No log of ``make pnr-demod``,
-``pnr-mod`` or ``gls-mod`` was read: their figures are those that the README and
-``doc/implementation_flow.rst`` record for this release's RTL.
+Logs read. The audit was made on the log of one full ``.ci/run`` of release 1.0 on a
+clean clone. Its figures and test verdicts have since been brought to one full
+``.ci/run`` of this tree on a clean clone (``make lint``, ``test``, ``elab``,
+``coverage``, ``formal``, ``mutants``), whose log and the log and ``FIGURE`` lines of
+each of its tests were read: the "run read" below is that run, and the `Test run read`_
+section gives its verdicts. This tree adds to release 1.0 the false-alignment rule of the
+frame synchronizer, the port minimum delays and the timing step at mid that retards the
+bit NCO as well as advances it; for this update only the figures, the verdicts, the test
+names and the README entry names were brought to the run read, and the statuses and
+Findings were not audited again, except where a figure of the run read changes them (the
+CI time, the LOCK margins, the bit-timing proofs).
+Read as well, of an earlier run: the log of the gate-level and power targets
+(``gls-synth``, ``gls-routed``, ``gls-xprop-synth``, ``gls-xprop-routed``, ``power``) on
+the netlists of the sign-off layout of the RTL with the false-alignment rule, before the
+timing step at mid could retard. No log of ``make pnr-demod``, ``pnr-mod`` or ``gls-mod``
+was read: their figures are those that the README and ``doc/implementation_flow.rst``
+record.
 
 Status.
 
 * **met**: built, and the named tests or targets check it and passed in the run read
-  (top_bit_slips, the SMP_W = 8 coverage figure and the gate-level and power targets in
-  the runs alone named above); a figure is that run's, with the make target that
-  measured it.
+  (the gate-level and power targets in the earlier run named above); a figure is that
+  run's, with the make target that measured it.
 * **recorded**: a make target outside ``make test`` whose passing run on this RTL the
   README or the flow notes record; no log of it was read here.
 * **listed**: not met, or met with a weakness, and the README's known issues say so (the
@@ -91,17 +95,19 @@ Features and interfaces
        usher_costas_loop
      - loop_acquisition (every strobe equals the model, settle against the line truth)
      - unit_dco, unit_mixer, unit_costas_loop, unit_fll, unit_carrier_lock
-     - carrier settled in 43.9 .. 131.6 bit periods, budget 256; 8 of 8 channels bit exact
+     - carrier settled in 44.4 .. 131.6 bit periods, budget 256; 8 of 8 channels bit exact
        against the model (118,402 strobes) (make test, loop_acquisition)
      - met
    * - Early-late gate bit synchronization
      - 5.3, 5.8
      - usher_bit_nco, usher_bit_sync
-     - loop_acquisition, loop_stability
-     - unit_bit_nco, unit_bit_sync
-     - timing settled in 16.0 .. 184.4 bit periods, budget 256 (make test,
-       loop_acquisition)
-     - met; listed ("Timing loop: the phase clamp"); see Findings (c)
+     - loop_acquisition, loop_stability, top_timing_pullin_1k (1 kbit/s, line timing 0.5 ..
+       0.6 bit from the initial boundary)
+     - unit_bit_nco, unit_bit_sync; make formal (bit_timing); model_loop_lock_1k
+     - timing settled in 16.0 .. 140.5 bit periods, budget 256 (make test,
+       loop_acquisition); top_timing_pullin_1k LOCK 247.4 .. 390.4 bit periods (limits 496
+       and 544) (make test)
+     - met; listed ("Timing loop: rare late timing settle figures"); see Findings (c)
    * - 32-bit sync-word frame synchronization
      - 6
      - usher_frame_sync
@@ -223,8 +229,8 @@ Features and interfaces
        falls at the model's boundary, relock within the budget; channel 4: one and two
        misses, flywheel frames, LOCK kept)
      - unit_frame_sync, _p0, _p7; make formal (frame_sync)
-     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9 bit
-       periods on both (budget 832); 22 frames out with sum_ok low as the model says, 5 of
+     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9 and
+       576.0 bit periods (budget 832); 22 frames out with sum_ok low as the model says, 5 of
        them complemented (make test, top_slip_and_misses)
      - met
    * - IHP SG13G2, one 80 MHz clock
@@ -301,7 +307,7 @@ The two parts built first
      - usher_dco, usher_costas_loop, usher_agc
      - loop_acquisition, loop_agc_steps, loop_level_sweep
      - unit_dco, unit_costas_loop, unit_agc and their variants
-     - AGC steps after settling, at most 1 per 1,000 bits: 0 .. 0.10 (make test,
+     - AGC steps after settling, at most 1 per 1,000 bits: 0 on every channel (make test,
        loop_agc_steps): a design target
      - met; loop_level_sweep fails its cross-level settle check: listed
        (tests/known_failures.txt)
@@ -318,7 +324,7 @@ The two parts built first
      - usher_integrator
      - loop_fullscale
      - unit_integrator (5,000 full-scale products of each sign, chained)
-     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
+     - largest running sum 3,330,653 of 16,777,215 (make test, loop_fullscale)
      - met
 
 Use cases and acceptance tests
@@ -355,9 +361,9 @@ Use cases and acceptance tests
        fs_good_close_confirmed); model_selfcheck (a slip at any bit of three frames)
      - top_slip_and_misses: 114 frames matched, 22 with sum_ok low, 5 of them complemented,
        none marked good differs from a transmitted frame; top_max_length: the 3 corrupted
-       frames low, 45 good; unit_fletcher: 821 frames, 180 closed good (make test);
-       top_bit_slips (line bits lost or repeated, run alone): 148 matched, 26 with sum_ok
-       low, none marked good
+       frames low, 45 good; unit_fletcher: 821 frames, 180 closed good; top_bit_slips
+       (line bits lost or repeated): 148 matched, 26 with sum_ok low, none marked good
+       (make test)
      - met for one slip per frame slot, for line errors and for timing slips on the line;
        two slips
        in one frame slot still leave a complemented frame marked good (specification 6): see
@@ -404,8 +410,8 @@ Use cases and acceptance tests
        frames)
      - unit_frame_sync (MISS_LIMIT - 1 and MISS_LIMIT misses, flywheel frames); make
        formal (fs_lock_exit)
-     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9 bit
-       periods on both (budget 832); 22 frames out with sum_ok low as the model says, 5 of
+     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9 and
+       576.0 bit periods (budget 832); 22 frames out with sum_ok low as the model says, 5 of
        them complemented (make test, top_slip_and_misses)
      - met
    * - Use case 1 and 2: a LOCK on a false alignment (the sync word copied at a fixed
@@ -426,20 +432,23 @@ Use cases and acceptance tests
      - verification.rst 4
      - usher_frame_sync
      - top_acceptance (lock_limit); also every top_* test with lock_limit, usecase_reconfig,
-       usecase_rate_change, loopback_clean, loopback_noise
-     - -
+       usecase_rate_change, loopback_clean, loopback_noise; top_timing_pullin_1k (1 kbit/s,
+       line timing 0.5 .. 0.6 bit from the initial boundary)
+     - model_loop_lock_1k (receiver model, 800 such links)
      - 1 kbit/s 254.9, 333.8, 338.4 (limit 544); 8 kbit/s 468.8, 580.7 (832), 853.8 (1,216);
-       64 kbit/s 1,480.0 (1,984), 2,862.3 (3,520) bit periods (make test, top_acceptance)
-     - met; thin margins: top_full_rate channel 2 at 477.5 of 496, top_max_length channel
-       2 at 12,354.6 of 12,736 (both listed, "Tight LOCK margins"); usecase_rate_change
-       (341.7 .. 2,357.1) and the loopback runs within their limits
+       64 kbit/s 1,480.0 (1,984), 2,862.3 (3,520) bit periods (make test, top_acceptance);
+       top_timing_pullin_1k 247.4 .. 390.4 (limits 496 and 544); model_loop_lock_1k 0 of
+       800 after the budget, worst 487.5 of 496 (make test)
+     - met; thin margin: top_max_length channel 2 at 12,354.6 of 12,736 (listed, "Tight
+       LOCK margins"); top_full_rate's 1 kbit/s channels at 237.5 .. 276.4 of 496;
+       usecase_rate_change (341.7 .. 2,357.1) and the loopback runs within their limits
    * - Use case 3 acceptance: 8 channels x 20,000 bits at 64 kbit/s, three Eb/N0 points,
        BER within 1 dB of Q(sqrt(2 Eb/N0)) (SciPy)
      - verification_usecases.rst
      - usher_demod
      - ber_64k (at least 20,000 payload bits per channel checked; both directions)
      - model_loop_ber (receiver model)
-     - 6 dB -0.45, 7 dB -0.44, 8 dB -0.24 dB, about 171,500 bits each (make test, ber_64k)
+     - 6 dB -0.43, 7 dB -0.48, 8 dB -0.31 dB, about 171,500 bits each (make test, ber_64k)
      - met
    * - Use case 4: a disabled channel or an empty cycle writes no context; datapath
        registers hold through enables
@@ -533,7 +542,7 @@ Corner cases
      - unit_frame_sync (plain and inverted, aligned and not)
      - LOCK 1,183.2 .. 1,375.5 bit periods on three channels against 832 (printed, not
        checked); 10 falls from CHECK; 75 frames matched (make test, top_sync_in_payload)
-     - met; listed ("Sync word in the payload delays LOCK"); see Findings (c)
+     - met; listed ("Sync word inside the payload"); see Findings (c)
    * - Inverted carrier polarity
      - 6
      - usher_frame_sync
@@ -555,7 +564,7 @@ Corner cases
      - usher_integrator, usher_mixer
      - loop_fullscale (full scale, clipped carrier, square waves)
      - unit_integrator; unit_mixer_smp8, _smp11 (the mixer limit at x = -2^(SMP_W-1))
-     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
+     - largest running sum 3,330,653 of 16,777,215 (make test, loop_fullscale)
      - met
 
 Verification environment
@@ -588,7 +597,7 @@ Verification environment
    * - Python receiver model from the specification produces the expected frames
      - tests/model/usher_model.py
      - model_selfcheck; every top and unit test compares against it
-     - met (model_selfcheck: 39 of 39 checks); that it was written by someone other than the
+     - met (model_selfcheck: 51 of 51 checks); that it was written by someone other than the
        designer is stated in the plans and cannot be checked from the files
    * - Tests run in Verilator and Icarus
      - ``tests/*/*.mk``
@@ -615,17 +624,16 @@ CI and sign-off rules
        Verible format check
      - make lint
      - PASS: Verilator -Wall and slang at the defaults and at CHANNELS 1, 16, SMP_W 8, 16,
-       MAXLEN 300, PHASE_W 20, 28, usher_mod at its settings, Verible check of 120 files;
+       MAXLEN 300, PHASE_W 20, 28, usher_mod at its settings, Verible check of 123 files;
        the waivers' reasons were not read here
      - met
    * - test: self-checking unit and top-level tests, directed and random on fixed seeds,
        bad input, reset in operation, random initial state, assertions on, measuring the
        targets
      - make test
-     - run read: 137 tests registered, 134 passed, 0 failed, 3 known failures
+     - run read: 144 tests registered, 141 passed, 0 failed, 3 known failures
        (loop_level_sweep, unit_issue_reset_ready, unit_cfg_store_reset_ready, all in
-       tests/known_failures.txt); top_bit_slips, registered since, passed run alone; see
-       `Test run read`_
+       tests/known_failures.txt); see `Test run read`_
      - met; listed (three known failures)
    * - elab: no unintended latch, combinational loop, undriven or multiply driven net
      - make elab
@@ -636,34 +644,39 @@ CI and sign-off rules
    * - CI time: about ten minutes for lint, test, elab; about half an hour with the three
        later targets
      - (the CI command)
-     - the run read (lint, test, elab, coverage, formal, mutants) took 31 min 56 s of wall
-       time on a machine shared with other jobs; its log gives no time per target
-     - met for the whole run (about half an hour); the ten minutes of lint, test and elab
-       not measured apart; no make target measures it
+     - the run read (lint, test, elab, coverage, formal, mutants) took 54 min 9 s (3,249 s)
+       of wall time on an 8-core machine shared with other jobs, a layout run among them;
+       its log gives no time per target. The release 1.0 run took 31 min 56 s
+     - not met in the run read (54 min against about half an hour, on a shared machine;
+       not measured on an idle machine for this tree); the ten minutes of lint, test and
+       elab not measured apart; no make target measures it
    * - coverage: 90 % of lines and branches, every exclusion with a reason, the plan's cover
        points
      - make coverage
-     - run read: 99.8 % lines, 98.4 % branches (usher_mixer 2 of 4: its limit needs SMP_W
-       below 12), 31 of 31 cover points hit; run alone afterwards with the mixer at SMP_W = 8
-       added: 99.8 %, 99.2 % (255 of 257; not reached: one usher_agc branch and the frame
-       buffer's line 235), 31 of 31 (make coverage)
+     - run read: 99.8 % of lines (553 of 554), 99.3 % of branches (267 of 269; not
+       reached: the frame buffer's line 235 and one branch each of usher_agc and
+       usher_frame_buffer), 39 of 39 cover points hit (make coverage)
      - met
    * - formal: SymbiYosys proves the key control properties, each also as concurrent SVA in
        Verilator
      - make formal
-     - verification_signoff.rst 1.1: all 19 runs proved (issue and cfg store, frame sync
-       with the frame close, frame buffer and frame out at CHANNELS 1 by PDR and at 2, 3
-       and 8 by k-induction, FIFO at depth 1 .. 4, and the sync-word check over every
-       32-bit word at SYNC_ERRS 0, 2 and 7, 1.3); SVA twins in 1.1, none for the harness
-       invariants (1.2). The control-path proof takes the sync word from six fixed words
-       only; the sync-check proof covers the rest. Run read: 19 of 19 proved (make formal)
-     - met; CHANNELS 16 not proved (the plan and the README's known issues say so)
+     - verification_signoff.rst 1.1: 24 runs, 22 proofs (issue and cfg store, frame sync
+       with the frame close and the false-alignment rule, frame buffer and frame out at
+       CHANNELS 1 by PDR and at 2, 3 and 8 by k-induction, FIFO at depth 1 .. 4, the
+       sync-word check over every 32-bit word at SYNC_ERRS 0, 2 and 7, 1.3, and one
+       channel's bit-timing loop at PHASE_W 20, 24 and 28, 1.4) and two cover runs (frame
+       sync, bit-timing loop); SVA twins in 1.1, none for the harness invariants (1.2) and
+       none for the bit-timing loop's phase floor, rate integrator and window lengths
+       (1.1). The control-path proof takes the sync word from six fixed words only; the
+       sync-check proof covers the rest. Run read: 24 of 24 passed, 22 proved and every
+       cover of both cover runs reached (make formal)
+     - met; CHANNELS 16 not proved (the plan and the README's known issues say so); the
+       bit-timing properties without an SVA twin are not in the README's known issues
    * - mutants: 30 one-line faults drawn with shuf, half in control logic, one table,
        copies only; a survivor gets a test or an equivalence proof; at most two waived
      - make mutants
-     - run read: 29 of 30 killed, 1 waived as equivalent with a reason (c04) (make mutants);
-       that run's c04 reason said the frame is committed "at sum1"; this tree's table says
-       "at the frame close", as the RTL does (the mutation itself is the same)
+     - run read: 29 of 30 killed, 1 waived as equivalent with a reason (c04) (make
+       mutants)
      - met; listed (no eqy proof for c04)
    * - pnr: every block routed, no router DRC violation, no negative setup or hold slack at
        slow and fast, 80 MHz, delays on all ports
@@ -805,9 +818,8 @@ Companion blocks
 Test run read
 =============
 
-The logs read are those of the ``make test`` of the ``.ci/run`` above: of its 137
-registered tests, 134 passed, 0 failed and 3 failed as tests/known_failures.txt lists.
-top_bit_slips, registered in this tree since (138 tests), passed in a run of its own.
+The logs read are those of the ``make test`` of the ``.ci/run`` above: of its 144
+registered tests, 141 passed, 0 failed and 3 failed as tests/known_failures.txt lists.
 
 .. list-table::
    :header-rows: 1
@@ -818,27 +830,31 @@ top_bit_slips, registered in this tree since (138 tests), passed in a run of its
      - figures read from the logs
    * - every unit test (``unit_*``, Verilator and Icarus), the usher_mod tests
        (``unit_mod_*``, ``mod_*``), model_selfcheck, model_loop_acquisition_1k,
-       model_loop_agc_steps, model_loop_ber
+       model_loop_agc_steps, model_loop_ber, model_loop_false_lock,
+       model_loop_copy_true_lock, model_loop_lock_1k
      - PASS, except the two below
-     - model_selfcheck 39 of 39 checks; unit_frame_sync 485 closes; unit_fletcher 821
+     - model_selfcheck 51 of 51 checks; unit_frame_sync 879 closes; unit_fletcher 821
        frames, 180 closed good; unit_cfg_store sync-word check 163 writes, 75 rejected as
        the reference says (SYNC_ERRS 0: 43 of 167, 7: 95 of 143); unit_issue_cfg_rate 0
        s_smp_ready low cycles over 128 writes (CHANNELS 16) and 120 (CHANNELS 8);
-       unit_mixer_smp8, _smp11 8,767 vectors each
+       unit_mixer_smp8, _smp11 8,767 vectors each; model_loop_lock_1k 0 of 800 links after
+       the budget
    * - unit_issue_reset_ready, unit_cfg_store_reset_ready, loop_level_sweep
      - FAIL (known failures)
      - ready low in the first cycle after reset, as tests/known_failures.txt says;
-       loop_level_sweep: 7 cross-level settle checks failed, every channel locked with
+       loop_level_sweep: 8 cross-level settle checks failed, every channel locked with
        matched frames
    * - top_smoke, top_smoke_icarus, top_acceptance, top_reset, top_sync_in_payload,
        top_full_rate, top_one_channel
      - PASS
-     - frames matched: 38, 15, 173, 64, 75, 838, 29; top_full_rate 0 s_smp_ready low
+     - frames matched: 38, 15, 173, 64, 75, 842, 29; top_full_rate 0 s_smp_ready low
        cycles in 43,240,002 checked, 540 ms; top_one_channel 732,001 low cycles, 0
        mismatches; top_reset two epochs
-   * - top_max_length, top_slip_and_misses, top_cfg_full_rate
+   * - top_max_length, top_slip_and_misses, top_bit_slips, top_cfg_full_rate,
+       top_false_lock, top_false_lock_clean, top_timing_pullin_1k
      - PASS
-     - as in the rows above: 48, 114 and 194 frames matched, 0 gap cycles each
+     - as in the rows above: 48, 114, 148, 194, 82, 131 and 28 frames matched, 0 gap
+       cycles each; top_bit_slips relock 385.0 .. 959.0 bit periods, each within its limit
    * - usecase_bad_input, usecase_reconfig
      - PASS
      - bad input: 16 err_input edges as expected, err_overrun once, 9 whole frames
@@ -847,12 +863,8 @@ top_bit_slips, registered in this tree since (138 tests), passed in a run of its
    * - loop_acquisition, loop_stability, loop_inverted, loop_fullscale, loop_agc_steps,
        ber_64k, usecase_rate_change, loopback_clean, loopback_noise
      - PASS
-     - as in the rows above; loop_inverted 138 frames matched; usecase_rate_change LOCK
+     - as in the rows above; loop_inverted 137 frames matched; usecase_rate_change LOCK
        after 2,357.1 (limit 3,520), 1,333.9 (1,984), 341.7 (496) bit periods
-   * - top_bit_slips (run alone, after the ``.ci/run``)
-     - PASS
-     - 148 frames matched, 0 errors; relock 385.0 .. 574.9 bit periods (limit 832) on the
-       channels read in the log's last lines; the README and verification.rst give the rest
 
 No test of the run read hit its cycle watchdog or its time limit. ``make lint``,
 ``elab``, ``coverage``, ``formal`` and ``mutants`` of the same run passed (rows above).
@@ -889,11 +901,11 @@ Without one:
   inside a frame, AGC steps per 1,000 bits, the 40 dB input level range, the 0.5 dB BER
   design goal, the settling of each loop within 256 bit periods and the model's 1 kbit/s
   check over 20 seeds); the cell and flop counts have target "none".
-* The README's test, coverage, formal and mutant figures now say they are of the
-  ``.ci/run`` of this release. Those checked against the run read agree: the loop
-  settling, AGC steps, stability, full-scale and BER figures, the rate-change LOCK times,
-  top_full_rate, top_acceptance, top_one_channel, coverage (98.4 % in the run, 99.2 % run
-  alone, as the README says) and 19 proofs, 29 mutants killed.
+* The README's test, coverage, formal and mutant figures say they are of one
+  ``.ci/run`` of this tree on a clean clone, the run read; for this update every
+  ``make test`` row was brought to that run's figures, and the new tests of the timing
+  step at mid have rows (top_timing_pullin_1k with model_loop_lock_1k), as has
+  model_loop_copy_true_lock.
 * The README now has rows for top_max_length, top_slip_and_misses and top_bit_slips, and
   top_cfg_full_rate in its s_smp_ready row; usecase_reconfig (the use case 5 acceptance
   test) still has none, its reconfiguration row is from usecase_rate_change.
@@ -904,10 +916,12 @@ Without one:
   arises only when the configured sync word is the complement" (it says nothing of the frame
   close, which now catches complemented frames after a cycle slip, nor of the two-slip case
   of Findings (c) that the close leaves); "Formal proofs of the frame buffer and frame out
-  run at CHANNELS = 1" (now also 2, 3 and 8); the formal row "8 of 8" (now 19 runs) and the
-  coverage row "28 of 28 cover points" (now 31). The README now says 256-word frames run in
+  run at CHANNELS = 1" (now also 2, 3 and 8); the formal row "8 of 8" (19 runs at the
+  release, 24 in the run read) and the coverage row "28 of 28 cover points" (31 at the
+  release, 39 in the run read). The README now says 256-word frames run in
   top_max_length, lists the complement word as a configuration error, the two-slip case
-  and the frame close, the proofs at 1, 2, 3 and 8 channels, 19 proofs and 31 cover points.
+  and the frame close, the proofs at 1, 2, 3 and 8 channels, and the proof and cover
+  counts of the run read.
 * The README does not tell the integrator what changed at the ports: m_frm_sum_ok now needs
   the next sync word in the frame's polarity, a frame leaves 32 bit periods after its sum1
   word, a frame whose slot has not closed when a cfg write of its channel applies is not
@@ -919,7 +933,8 @@ Without one:
   rejected sync words ("Frame close costs", "The cfg check rejects some sync words"). ``make gls-mod`` is not in the README's "How to
   run".
 * top_max_length's channel 2 locked after 12,354.6 of its 12,736 bit periods (97 % of the
-  budget); with top_full_rate's margin it is now listed ("Tight LOCK margins").
+  budget); it is listed ("Tight LOCK margins"). top_full_rate's 1 kbit/s channel 2, listed
+  there at release 1.0 (477.5 of 496), locked after 237.5 in the run read.
 * "usher_demod layout up to global routing" names ``make pnr``, but flow/check_pnr.py
   reads only the finished layout's reports; those figures came from the logs of an
   unfinished run of an earlier RTL. Now the README and implementation_flow.rst both give
@@ -968,10 +983,12 @@ Without one:
   the word the user configured, not a fault of the block; the README entry now describes
   it so ("A sync word configured as the complement of the line's": a configuration error,
   not a line event).
-* Timing loop phase clamp (listed): a repeated or skipped bit misaligns the frames until
-  MISS_LIMIT misses return to SCAN; with the sync-word check and the frame close those
-  frames go out with sum_ok low, so this is frame loss, not silent corruption. Tested on
-  the line (top_bit_slips); the receiver's own strobe slip is not driven, see (a).
+* Timing loop (listed, "Timing loop: rare late timing settle figures"; at release 1.0 a
+  phase clamp at mid that let the step advance but hardly retard, gone since): a repeated
+  or skipped bit misaligns the frames until MISS_LIMIT misses return to SCAN; with the
+  sync-word check and the frame close those frames go out with sum_ok low, so this is
+  frame loss, not silent corruption. Tested on the line (top_bit_slips); the receiver's
+  own strobe slip is not driven, see (a).
 * Sync word inside the payload (listed): it costs LOCK time only, with random offsets.
   At release 1.0, reasoned, not tested: a payload that carries the sync word at the same
   offset in every frame passes CHECK and VERIFY at the false boundary, and the channel

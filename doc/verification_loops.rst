@@ -277,39 +277,44 @@ specification's tuning notes cite them.
 5. Results and known issues
 ===========================
 
-Measured by ``make test`` (tests ``loop_*`` and ``model_loop_*``) with the
-specification's present settings table (fine-step AGC, frequency aid, carrier lock
-detector; 64 kbit/s row 6, 6, 0, 4, 10). In every RTL run the trace equals the model's bit
-for bit (``FIGURE loop_rtl_model ... exact=8``, ``exact=7`` for the seven channels of
-loop_agc_steps), so a missed figure below is a property of the design and its settings,
-not an RTL fault.
+Measured by ``make test`` (tests ``loop_*`` and ``model_loop_*``) in one ``.ci/run`` of
+this tree on a clean clone, with the specification's present settings table (fine-step
+AGC, frequency aid, carrier lock detector; 64 kbit/s row 6, 6, 0, 4, 10) and the timing
+step at mid that retards as well as advances the bit NCO. In every RTL run the trace
+equals the model's bit for bit (``FIGURE loop_rtl_model ... exact=8``, ``exact=7`` for
+the seven channels of loop_agc_steps), so a missed figure below is a property of the
+design and its settings, not an RTL fault.
 
 ================  ======  ==========================================================================
 test              result  figures (bit periods from enable; limit 256)
 ================  ======  ==========================================================================
-loop_acquisition  PASS    1 kbit/s: carrier 43.9 .. 51.3, timing 82.1 .. 175.5, AGC 39.9 .. 42.4;
-                          8 kbit/s: carrier 75.8 and 82.5, timing 16.0 and 184.4, AGC 30.0 and
-                          38.9; 64 kbit/s: carrier 131.6 and 121.8, timing 63.8 and 31.9, AGC 18.5
+loop_acquisition  PASS    1 kbit/s: carrier 44.4 .. 50.8, timing 42.1 .. 140.5, AGC 39.9 .. 45.9;
+                          8 kbit/s: carrier 70.1 and 83.4, timing 69.6 and 16.0, AGC 38.9 and
+                          32.0; 64 kbit/s: carrier 131.6 and 123.8, timing 63.8 and 32.9, AGC 18.5
                           and 15.9. After the budget: at most one AGC step per channel, carrier
-                          frequency window peak 2.7 .. 24.6 Hz (band 50), boundary peak 0.049 ..
-                          0.102 bit (band 0.125), mean timing error at most 0.034 of the arm
-                          (limit 0.05); carrier lock detector set after 29.4 .. 57.4 bit periods
+                          frequency window peak 2.6 .. 25.3 Hz (band 50), boundary peak 0.030 ..
+                          0.105 bit (band 0.125), mean timing error at most 0.021 of the arm
+                          (limit 0.05); carrier lock detector set after 29.4 .. 64.8 bit periods
 loop_stability    PASS    no carrier slip, timing slip, error burst or bit error after the
                           budget at 78 (25,345 and 25,344 bits), 156 (12,544), 625 (2,944), 2500
-                          (544 each) and 5000 (144 and 143) samples per bit
+                          (544 each) and 5000 (144 and 143) samples per bit; settle figures
+                          (printed): carrier 28.1 .. 90.5, timing 16.0 .. 156.5, AGC 17.5 .. 44.0
 loop_inverted     PASS    inverted channels decide inverted bits against the carrier lock point;
                           frame sync takes the same polarity; every channel delivers matched
-                          frames (30 or 31 on the 8 kbit/s channels)
-loop_fullscale    PASS    largest running sum 3,316,046 (square wave), bit sum 6,630,046, against
+                          frames (29 or 30 on the 64 kbit/s channels, 4 or 5 on the 8 kbit/s
+                          channels); timing settle 16.0 .. 234.4
+loop_fullscale    PASS    largest running sum 3,330,653 (square wave), bit sum 6,630,046, against
                           16,777,215 and 33,554,431 (ACC_W); RTL sums equal the model's
 loop_level_sweep  FAIL    640 .. 6.4 LSB (40 dB): every channel's AGC average inside 800 .. 1100,
-                          every channel locks and delivers 17 matched frames; the settle
-                          figures are not within 64 bit periods of the 80 LSB channel on 7
-                          points (that channel's timing entry 125.6 and carrier frequency entry
-                          129.1, the others 16 .. 184; see below)
+                          every channel locks and delivers 16 or 17 matched frames; 8 checks
+                          fail on 6 of the other 7 levels: timing entry 16.0 .. 57.8 (640, 320,
+                          40 and 20 LSB) against the 80 LSB channel's 131.6, carrier frequency
+                          entry 22.5, 211.9 and 56.0 (320, 160 and 10 LSB) against 129.2, carrier
+                          phase settle 85.2 (160 LSB) against 17.0 (see below)
 loop_agc_steps    PASS    steps after the budget: 1 kbit/s 0, 0, 0 in 1,044 bits each; 8 kbit/s
-                          0 and 1 in 10,144 bits (0.10 per 1,000); 64 kbit/s 0 and 0 in 82,944
-                          bits; limit 1 per 1,000 bits; no carrier lock drop after the budget
+                          0 and 0 in 10,144 bits; 64 kbit/s 0 and 0 in 82,944 bits; limit 1 per
+                          1,000 bits; no carrier lock drop after the budget; timing settle
+                          (printed) 16.0 .. 59.8
 ================  ======  ==========================================================================
 
 Model loop checks (receiver model, study link; 12 dB unless stated):
@@ -317,18 +322,18 @@ Model loop checks (receiver model, study link; 12 dB unless stated):
 ==========================  ======  ===================================================================
 test                        result  figures
 ==========================  ======  ===================================================================
-model_loop_acquisition_1k   PASS    40 links (20 seeds, +-200 Hz): carrier settled within 99.9 bit
-                                    periods (median 55.5), no slip; timing settled after the budget
-                                    on 2 links (worst 553.2), not gated here
-model_loop_agc_steps        PASS    1, 2 and 0 steps in 44,925 bits after the budget at 1, 8 and
-                                    64 kbit/s (0.022, 0.045 and 0 per 1,000 bits; worst link 0.27)
-model_loop_ber              PASS    64 kbit/s, 157,952 bits per point: 6 dB BER 3.57e-3 (theory
-                                    2.39e-3), 7 dB 1.13e-3 (7.73e-4), 8 dB 3.29e-4 (1.91e-4):
-                                    implementation loss 0.41, 0.32 and 0.36 dB (limit 1 dB, design
-                                    goal 0.5 dB); carrier lock drops 21, 2 and 0
+model_loop_acquisition_1k   PASS    40 links (20 seeds, +-200 Hz): carrier settled within 82.1 bit
+                                    periods (median 50.8), no slip; timing settled within the
+                                    budget on every link (worst 150.6), not gated here
+model_loop_agc_steps        PASS    0, 3 and 0 steps in 44,925 bits after the budget at 1, 8 and
+                                    64 kbit/s (0, 0.067 and 0 per 1,000 bits; worst link 0.27)
+model_loop_ber              PASS    64 kbit/s, 157,952 bits per point: 6 dB BER 3.68e-3 (theory
+                                    2.39e-3), 7 dB 1.15e-3 (7.73e-4), 8 dB 3.17e-4 (1.91e-4):
+                                    implementation loss 0.45, 0.33 and 0.34 dB (limit 1 dB, design
+                                    goal 0.5 dB); carrier lock drops 24, 0 and 0
 model_loop_false_lock       PASS    true alignments: use case 1, 8 channels, 173 frames in LOCK; BER
                                     use case at 6, 7 and 8 dB, 335, 336 and 335 frames, of which
-                                    293, 165 and 52 failed Fletcher-32. No off-boundary match, so no
+                                    294, 169 and 51 failed Fletcher-32. No off-boundary match, so no
                                     suspect frame (longest run 0 of 4) and no exit by the rule
                                     (limit 0); no MISS_LIMIT exit either; closest off-boundary
                                     window 3 errors at 6 dB, 4 at 7 dB, 8 dB and in use case 1
@@ -346,15 +351,15 @@ model_loop_copy_true_lock   PASS    copy at payload bit 4, 6, 7, 8 and 12 dB: 28
                                     each the LOCK on the true boundary came 9 frame slots after the
                                     exit and at most 5,148 bit periods after the first candidate
                                     (bound 5,184); no MISS_LIMIT exit. Random payload: no exit by
-                                    the rule (limit 0). 3 min 32 s with ``--jobs 2``
+                                    the rule (limit 0). 5 min 48 s with ``--jobs 2``
 model_loop_lock_1k          PASS    800 links at 1 kbit/s, timing phase 0.5 .. 0.6 bit: 0 LOCKs
                                     after the budget (limit 0); worst LOCK 487.5 bit periods
                                     against its 496 (0.983 of the budget, N = 1), median 393.4
-                                    (0.680 of the budget). 2 min 25 s with ``--jobs 2``
+                                    (0.680 of the budget). 4 min 50 s with ``--jobs 2``
 ==========================  ======  ===================================================================
 
 The BER of the RTL at 6, 7 and 8 dB is measured by ber_64k (doc/verification_usecases.rst):
-with these settings 0.45, 0.44 and 0.24 dB from theory (8 channels, about 172,000 bits
+with these settings 0.43, 0.48 and 0.31 dB from theory (8 channels, about 172,000 bits
 per point).
 
 Known issues and weaknesses found by these tests:

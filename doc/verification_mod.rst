@@ -232,23 +232,23 @@ requirement's 256 bit periods plus three frames:
 channel  rate        limit   clean    12 dB    frames matched (clean, 12 dB)
 =======  ==========  ======  =======  =======  ==============================
 0        1 kbit/s    544     339.4    296.3    2, 2
-1        1 kbit/s    496     285.9    223.7    3, 2
-2        1 kbit/s    544     301.8    298.5    2, 2
-3        8 kbit/s    832     524.8    609.7    21, 16
-4        8 kbit/s    640     393.4    315.4    33, 27
-5        8 kbit/s    832     582.7    760.4    21, 16
-6        64 kbit/s   1,984   1,658.3  1,616.6  61, 50
-7        64 kbit/s   1,216   932.0    824.4    112, 93
+1        1 kbit/s    496     285.8    223.8    3, 3
+2        1 kbit/s    544     301.8    298.4    2, 2
+3        8 kbit/s    832     524.8    609.7    22, 17
+4        8 kbit/s    640     393.4    315.3    34, 28
+5        8 kbit/s    832     582.7    568.4    22, 18
+6        64 kbit/s   1,984   1,658.3  1,616.6  64, 53
+7        64 kbit/s   1,216   932.0    824.4    118, 99
 =======  ==========  ======  =======  =======  ==============================
 
 Every delivered frame matched, none was lost, no flag was set and no status record in
-LOCK showed a sync-word bit error. The closest to its limit is channel 5 with noise
-(760.4 of 832 bit periods, 91 %).
+LOCK showed a sync-word bit error. The closest to its limit is channel 6 on the clean
+line (1,658.3 of 1,984 bit periods, 84 %).
 
-Run time: a scenario runs until the 1 kbit/s channels have two frames after LOCK, 46.1
-million cycles (clean) and 38.4 million cycles (12 dB). In ``make test`` on a shared,
-loaded 8-core machine they took 556 s and 484 s (496 s and 426 s of processor time); with
-a layout run and other builds on the machine, 1,214 s and 1,083 s, past the default 900 s
-per-test limit (``TEST_TIMEOUT``), so both have a limit of 2,400 s of their own
-(``LOOPBACK_TIMEOUT`` in ``tests/loopback/loopback.mk``); reaching it fails the test. With the usher_mod checker bound as well, the same runs took 829 s
-and 695 s of processor time.
+Run time: a scenario runs until the 1 kbit/s channels have two frames after LOCK, 48.6
+million cycles (clean) and 41.0 million cycles (12 dB). In ``make test`` on a shared,
+loaded 8-core machine they took 1,230 s and 1,074 s (901 s and 767 s of processor time),
+past the default 900 s per-test limit (``TEST_TIMEOUT``), so both have a limit of 2,400 s
+of their own (``LOOPBACK_TIMEOUT`` in ``tests/loopback/loopback.mk``); reaching it fails
+the test. In an earlier run with the usher_mod checker bound as well (not part of
+``make test``), they took 829 s and 695 s of processor time.

@@ -205,9 +205,9 @@ Measured by ``make test`` (usecase_rate_change): write 1 taken with channel 0's 
 frame on m_frm (``readout=1``), write 2 with three of its samples accepted in the seven
 cycles before it (``recent=3``); lock fell 4 and 22 cycles after the writes; LOCK after
 2,357.1 bit periods at 8 kbit/s N = 64 (budget 3,520), 1,333.9 at 64 kbit/s N = 32
-(budget 1,984) and 341.7 at 1 kbit/s N = 1 (budget 496); 532 frames matched the model in
-31,540,053 cycles, channels 1 to 3 kept LOCK with 297, 54 and 177 frames and none lost;
-200 s of simulator CPU time.
+(budget 1,984) and 341.7 at 1 kbit/s N = 1 (budget 496); 531 frames matched the model in
+31,540,051 cycles, channels 1 to 3 kept LOCK with 297, 53 and 177 frames and none lost;
+296 s of simulator CPU time.
 
 usecase_bad_input: bad input (use case 6)
 =========================================
@@ -230,6 +230,9 @@ time          event                                                            e
 6 ms          err_clear                                                        cleared
 7 .. 8 ms     samples of channels 9, 12, 15                                    set
 9 ms          err_clear                                                        cleared
+11 ms         channel 5: enable = 1, frame_len = 4, sync word 0000FFFF         set
+              (fails the sync-word check)
+12 ms         err_clear                                                        cleared
 14 ms         channel 6 (locked): bit rate word 3354 (BIT_RATE_MIN - 1)        set
 15 ms         err_clear                                                        cleared
 16 ms         channel 7 (locked): bit rate word 214749 (BIT_RATE_MAX + 1)      set
@@ -246,7 +249,7 @@ check                              pass when
 tb_top PASS                        all frames equal the model's; before the overrun none
                                    missing; after err_overrun whole frames may be missing,
                                    never changed; framing on m_frm (protocol monitor)
-err_input                          exactly the 14 edges of the table, each rise at the
+err_input                          exactly the 16 edges of the table, each rise at the
                                    event's channel-0 sample (up to 2 samples later), each
                                    fall at its err_clear
 err_overrun                        set once, inside the 20 ms sink stall; cleared by the
@@ -279,9 +282,9 @@ Known issues and weaknesses
   ======  ========  ======  ==========  ==========  =======  ========
   Eb/N0   bits      errors  BER         theory      implied  delta
   ======  ========  ======  ==========  ==========  =======  ========
-  6 dB    171,520   632     3.68e-3     2.39e-3     5.55 dB  -0.45 dB
-  7 dB    172,032   226     1.31e-3     7.73e-4     6.56 dB  -0.44 dB
-  8 dB    171,520   47      2.74e-4     1.91e-4     7.76 dB  -0.24 dB
+  6 dB    171,520   620     3.61e-3     2.39e-3     5.57 dB  -0.43 dB
+  7 dB    172,032   236     1.37e-3     7.73e-4     6.52 dB  -0.48 dB
+  8 dB    171,520   52      3.03e-4     1.91e-4     7.69 dB  -0.31 dB
   ======  ========  ======  ==========  ==========  =======  ========
 
   With the first settings table (AGC average over 4 updates, 64 kbit/s carrier
@@ -290,7 +293,7 @@ Known issues and weaknesses
   was checked by a one-off probe, not part of make test: an ideal coherent receiver
   (known carrier phase and bit timing) on the same transmitter's samples, 400,000
   bits per point, got 2.32e-3 at 6 dB (theory 2.39e-3) and 1.68e-4 at 8 dB (theory
-  1.91e-4). The margin to the 1 dB limit is about 0.55 dB.
+  1.91e-4). The margin to the 1 dB limit is about 0.5 dB (0.52 dB at 7 dB).
 * Fletcher-32 modulo 65535 does not detect a frame whose every word, checksums
   included, is complemented (a polarity error for the whole frame). The frame close
   (specification, section 6) makes up for it when a Costas cycle slip complements a

@@ -119,16 +119,18 @@ MAXLEN, CLK_DIV. Checker: `tests/checkers/usher_mod_checker.sv`. Flow settings:
 Each figure names the make target that measured it. A target is the figure the
 requirements set, or, where the row says "design", the architecture's or the
 specification's own figure; none was rewritten from a result. This tree adds to release
-1.0 the false-alignment rule of the frame synchronizer and minimum port delays in the
-constraints of both blocks. Its `.ci/run` on a clean clone passed: `make test` 138
-passed, 0 failed, 3 known failures; `make coverage`, `make formal` and `make mutants`
-gave the figures below. The rows of the scenarios that existed at release 1.0 keep the
-figures of the release's run; this run passed the same checks, and of its figures the
-BER and use case 1 acceptance rows were compared with the release's and are equal (the
-other rows were not compared). The layout,
-gate-level and power figures are from one `make pnr-demod` run of this tree's RTL and the
-gate-level targets on its netlists, and from `make pnr-mod` and `make gls-mod` on
-usher_mod's (doc/implementation_flow.rst says which tree each was run on).
+1.0 the false-alignment rule of the frame synchronizer, minimum port delays in the
+constraints of both blocks, and a timing step at mid that retards the bit NCO as well as
+advances it (specification, Bit synchronizer). Every `make test`, `make coverage`,
+`make formal` and `make mutants` figure below is from one `.ci/run` of this tree on a
+clean clone: `make test` ran 144 tests, 141 passed, 0 failed, 3 known failures (listed in
+`tests/known_failures.txt`); `make coverage`, `make formal` and `make mutants` passed
+with the figures below. The layout, gate-level and power figures of usher_demod are
+from one `make pnr-demod` run of its RTL with the false-alignment rule, before the timing
+step at mid could retard, and the gate-level and power targets on its netlists; they
+were not run again on this tree's usher_demod RTL. Those of usher_mod are from
+`make pnr-mod` and `make gls-mod` (doc/implementation_flow.rst says which tree each was
+run on).
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
@@ -137,23 +139,25 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
 | frame output, sink always ready | design: one word per clock, no gap inside a frame | 1.0000 words per cycle; 0 gap cycles inside frames in every top-level scenario and in the worst-case write pattern (16 channels, MAXLEN 256, write queue peak 14 of 16) | `make test` (unit_frame_out, unit_frame_queue, top_*) |
 | LOCK after enable, use case 1 acceptance (8 channels, 1/8/64 kbit/s, +-200 Hz, 12 dB) | 256 bit periods + 3 frames | 1 kbit/s: 255, 334, 338 (limit 544); 8 kbit/s: 469, 581 (limit 832), 854 (limit 1,216); 64 kbit/s: 1,480 (limit 1,984), 2,862 (limit 3,520) bit periods | `make test` (top_acceptance) |
 | frames after LOCK matching the model; corrupted frames marked good | all; none | all 173 matched; none | `make test` (top_acceptance) |
+| LOCK after enable at 1 kbit/s, line timing 0.5 to 0.6 bit from the receiver's initial bit boundary (where the timing loop pulls in longest), +-200 Hz, 12 dB | 256 bit periods + 3 frames | RTL, 7 channels: 247.4 to 390.4 bit periods (limits 496 and 544), 28 frames matched; receiver model, 800 links: 0 after the budget, worst 487.5 of 496 bit periods (0.983 of the budget), median 0.680 of the budget | `make test` (top_timing_pullin_1k, model_loop_lock_1k) |
 | frames of MAXLEN = 256 words, 32 and 64 kbit/s, sink stalls | every frame matches, LOCK within budget | 48 of 48 matched, the 3 with a line error with sum_ok low; LOCK 8,667 to 12,355 bit periods (limit 12,736) | `make test` (top_max_length) |
-| Costas cycle slips (180-degree steps) and sync-word misses after LOCK | no corrupted frame marked good | 114 frames matched, 22 with sum_ok low, 5 of them complemented, none marked good; lock fell where the model says and relocked in 575.9 bit periods (limit 832) | `make test` (top_slip_and_misses) |
+| Costas cycle slips (180-degree steps) and sync-word misses after LOCK | no corrupted frame marked good | 114 frames matched, 22 with sum_ok low, 5 of them complemented, none marked good; lock fell where the model says and relocked in 575.9 and 576.0 bit periods (limit 832) | `make test` (top_slip_and_misses) |
 | timing slips: line bits lost or repeated after LOCK | no corrupted frame marked good, relock within budget | 148 frames matched, 26 with sum_ok low (7 of them with a matching Fletcher-32, rejected by the next sync word), none marked good; relock 385.0 to 959.0 bit periods, each within its limit | `make test` (top_bit_slips) |
 | sync word copied at a fixed payload offset, first six true sync words with 3 bit errors, 64 kbit/s, N = 3, 16 dB | LOCK on the true boundary within 7 frames of the first LOCK slot that saw a clean true word (specification, Recovery); then every frame good | 5 of 5 channels locked on the copy, each left it after 4 suspect frames; LOCK on the true boundary 737 to 748 bit periods (6.58 to 6.68 frames) after that slot (limit 784); 9 to 10 good frames per channel to the end, all equal to the sent frames | `make test` (top_false_lock) |
 | the same on a clean line, line running before enable, 7 channels (one copy inverted) | LOCK within 256 bit periods + 3 frames, or + 7 more frames after a false LOCK | 3 of 7 channels locked on the copy (one inverted); LOCK on the true boundary 1,004.9 to 1,017.6 bit periods after enable (limit 1,376), the other channels 271.0 to 305.6 (limit 592); good frames to the end | `make test` (top_false_lock_clean) |
-| false-alignment rule in the receiver model | no exit on a true alignment; recovery within the specification's bound | use case 1 (173 frames in LOCK) and BER 6, 7, 8 dB (335, 336, 335 frames, 293, 165, 52 failed checksums): 0 suspect frames, 0 exits; payload copies, 48 links each: 20 of 48 (line running before enable) recovered in 960.7 to 972.4 bit periods (limit 1,008), 48 of 48 (first six sync words corrupted) in 737.0 to 748.0 (limit 784), 0 of 48 with random lead bits locked on the copy | `make test` (model_loop_false_lock) |
-| carrier, timing and AGC settling from +-200 Hz, 12 dB | design: 256 bit periods | carrier 43.9 to 131.6, timing 16.0 to 184.4, AGC 15.9 to 42.4 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
-| 1 kbit/s at +-200 Hz, 12 dB, receiver model | design: carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 99.9 (median 55.5) bit periods, 0 slips | `make test` (model_loop_acquisition_1k) |
-| AGC gain steps after settling, 12 dB | design: at most 1 per 1,000 bits at 1, 8 and 64 kbit/s | RTL: 0, 0, 0 (1 kbit/s, 1,044 bits each), 0 and 0.10 (8 kbit/s, 10,144 bits), 0, 0 (64 kbit/s, 82,944 bits); model: 0.022, 0.045, 0 | `make test` (loop_agc_steps, model_loop_agc_steps) |
+| false-alignment rule in the receiver model | no exit on a true alignment; recovery within the specification's bound | use case 1 (173 frames in LOCK) and BER 6, 7, 8 dB (335, 336, 335 frames, 294, 169, 51 failed checksums): 0 suspect frames, 0 exits; payload copies, 48 links each: 20 of 48 (line running before enable) recovered in 960.7 to 972.4 bit periods (limit 1,008), 48 of 48 (first six sync words corrupted) in 737.0 to 748.0 (limit 784), 0 of 48 with random lead bits locked on the copy | `make test` (model_loop_false_lock) |
+| true LOCK on a payload with the sync word at a fixed place (copy at payload bit 4), 64 kbit/s, N = 32, receiver model, 400 frames per point | design: after an exit by the false-alignment rule, LOCK on the true boundary within 9 frames of a false candidate (specification, Recovery); no exit with a random payload | 6, 7, 8, 12 dB: 28, 13, 0, 0 true LOCKs ended by the rule, each back on the true boundary 9 frame slots after the exit, at most 5,148 bit periods after the first candidate (bound 5,184); good frames 16, 136, 332, 392 (random payload: 53, 195, 332, 392, no exit) | `make test` (model_loop_copy_true_lock) |
+| carrier, timing and AGC settling from +-200 Hz, 12 dB | design: 256 bit periods | carrier 44.4 to 131.6, timing 16.0 to 140.5, AGC 15.9 to 45.9 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
+| 1 kbit/s at +-200 Hz, 12 dB, receiver model | design: carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 82.1 (median 50.8) bit periods, 0 slips; timing at most 150.6 bit periods (printed, not gated) | `make test` (model_loop_acquisition_1k) |
+| AGC gain steps after settling, 12 dB | design: at most 1 per 1,000 bits at 1, 8 and 64 kbit/s | RTL: 0, 0, 0 (1 kbit/s, 1,044 bits each), 0 and 0 (8 kbit/s, 10,144 bits), 0 and 0 (64 kbit/s, 82,944 bits); model: 0, 0.067, 0 | `make test` (loop_agc_steps, model_loop_agc_steps) |
 | cycle slips after the budget, 78 to 5,000 samples per bit, 12 dB | design: none | none (25,345 bits at 78, 144 at 5,000) | `make test` (loop_stability) |
-| BER, 8 channels x 20,000 bits at 64 kbit/s | within 1 dB of Q(sqrt(2 Eb/N0)); design goal 0.5 dB | 6 dB: -0.45 dB, 7 dB: -0.44 dB, 8 dB: -0.24 dB (model: 0.41, 0.32, 0.36 dB loss) | `make test` (ber_64k, model_loop_ber) |
+| BER, 8 channels x 20,000 bits at 64 kbit/s | within 1 dB of Q(sqrt(2 Eb/N0)); design goal 0.5 dB | 6 dB: -0.43 dB, 7 dB: -0.48 dB, 8 dB: -0.31 dB (model: 0.45, 0.33, 0.34 dB loss) | `make test` (ber_64k, model_loop_ber) |
 | input level range with AGC in band and lock | design: 40 dB | 40 dB (640 to 6.4 LSB); its cross-level settle check fails (known issues) | `make test` (loop_level_sweep) |
-| accumulators at full scale, 1 kbit/s | no overflow | largest running sum 3,316,046 of 16,777,215 | `make test` (loop_fullscale) |
+| accumulators at full scale, 1 kbit/s | no overflow | largest running sum 3,330,653 of 16,777,215 | `make test` (loop_fullscale) |
 | reconfiguration to another rate and length | LOCK within budget after each write; other channels keep LOCK, lose no frame | 2,357 (limit 3,520), 1,334 (limit 1,984), 342 (limit 496) bit periods; no frame lost on the other channels | `make test` (usecase_rate_change) |
-| loopback: 8 usher_mod into usher_demod, clean and 12 dB | every frame equals what was sent, none lost, LOCK within budget | all frames matched, none lost; LOCK 224 to 1,659 bit periods, every one within its limit | `make test` (loopback_clean, loopback_noise) |
-| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines (552 of 553), 99.2 % of branches (263 of 265); 36 of 36 cover points hit | `make coverage` |
-| formal proofs of the key control properties | all proved | 20 of 20 runs passed: 19 proofs (issue and cfg store, the sync-word check over every word, frame sync with the frame close and the false-alignment rule, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4) and a cover run that reaches the false-alignment exit from reset | `make formal` |
+| loopback: 8 usher_mod into usher_demod, clean and 12 dB | every frame equals what was sent, none lost, LOCK within budget | all frames matched, none lost; LOCK 223.8 to 1,658.3 bit periods, every one within its limit | `make test` (loopback_clean, loopback_noise) |
+| line and branch coverage of rtl/ | 90 % each | 99.8 % of lines (553 of 554), 99.3 % of branches (267 of 269); 39 of 39 cover points hit | `make coverage` |
+| formal proofs of the key control properties | all proved | 24 of 24 runs passed: 22 proofs (issue and cfg store, the sync-word check over every word, frame sync with the frame close and the false-alignment rule, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4, one channel's bit-timing loop of usher_bit_nco and the bit synchronizer's filter at PHASE_W 20, 24 and 28) and two cover runs, one that reaches the false-alignment exit from reset and one that reaches a mid whose step puts the bit phase back below the half turn, the second crossing without a strobe and the boundary after it | `make formal` |
 | mutants | every one killed, at most 2 waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.467 ns (slow), +5.511 ns (fast); hold +0.170 ns (slow), +0.077 ns (fast); hold at the ports: inputs +0.625 / +0.177 ns, outputs +1.586 / +0.673 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
 | usher_demod area and cells | none | 36,484 cells (34,399 after synthesis; 587 hold buffers), 5,465 flops, 97 clock gates, one 4096 x 16 SRAM; 643,987 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
@@ -168,28 +172,30 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
   `tests/known_failures.txt`; it passed with the former AGC): every channel from 640 to
   6.4 LSB locks, delivers matched frames and holds its AGC average in band, but the check
   that each settle figure lies within 64 bit periods of the 80 LSB reference channel
-  fails on 7 points. The channels differ in noise, offset sign and phases as well as in
-  level, and with the new carrier path that seed-to-seed spread exceeds 64 bit periods
-  at 64 kbit/s. Two settings rows were tried (specification, Loop settings and
-  stability); a wider row met the check in 4 of 12 seed sets in the model at a BER loss
-  of 0.55 to 0.64 dB, so the row that the acquisition and BER figures favour stays.
-  Re-drawing the same noise and phases at every level would isolate the level, but that
-  changes the test and is not done.
+  fails 8 checks on 6 of the other 7 levels (the reference's timing entry 131.6, carrier
+  frequency entry 129.2 and carrier phase settle 17.0 bit periods). The channels differ
+  in noise, offset sign and phases as well as in level, and with the new carrier path
+  that seed-to-seed spread exceeds 64 bit periods at 64 kbit/s. Two settings rows were
+  tried (specification, Loop settings and stability); a wider row met the check in
+  4 of 12 seed sets in the model at a BER loss of 0.55 to 0.64 dB, so the row that the
+  acquisition and BER figures favour stays. Re-drawing the same noise and phases at every
+  level would isolate the level, but that changes the test and is not done.
 - **Timing loop: rare late timing settle figures**. The timing step at mid retards as
   well as advances (specification, Bit synchronizer). In the receiver model at 12 dB the
   timing of every link settles within the 256-bit budget in model_loop_acquisition_1k (40
-  links) and in `loop_study.py acquisition` at 2, 8 and 64 kbit/s (40 links each); no run
-  of `loop_study.py study` slipped a bit; but in that study one 32 kbit/s 20,000-bit
-  link's 16-bit timing window left the 1/8-bit band once late in the run (settle figure
-  16,674 bit periods; no slip, no bit error), and one 64 kbit/s link 40 dB below the
-  nominal level settled its timing at 256.4 bit periods, just past the budget. A slipped
-  bit, should one occur, puts the next sync word one bit off, which the sync-word check
-  at cfg makes a miss, so the frame closes with sum_ok low and the channel falls back to
-  SCAN after MISS_LIMIT misses: frames are lost, none is marked good (top_bit_slips
-  drives such slips on the line). loop_stability and loop_agc_steps printed timing
-  settle figures at 8 kbit/s beyond the 256-bit budget (2,662 and 2,760 bit periods;
-  printed, not checked; no slip and no bit error in those runs); those runs were of the
-  RTL before the timing step at mid could retard and have not been repeated since.
+  links, worst 150.6 bit periods) and in `loop_study.py acquisition` at 2, 8 and
+  64 kbit/s (40 links each); no run of `loop_study.py study` slipped a bit; but in that
+  study one 32 kbit/s 20,000-bit link's 16-bit timing window left the 1/8-bit band once
+  late in the run (settle figure 16,674 bit periods; no slip, no bit error), and one
+  64 kbit/s link 40 dB below the nominal level settled its timing at 256.4 bit periods,
+  just past the budget. A slipped bit, should one occur, puts the next sync word one bit
+  off, which the sync-word check at cfg makes a miss, so the frame closes with sum_ok low
+  and the channel falls back to SCAN after MISS_LIMIT misses: frames are lost, none is
+  marked good (top_bit_slips drives such slips on the line). Through the RTL every timing
+  settle figure of the loop tests lies within the budget (at most 234.4 bit periods,
+  loop_inverted at 64 kbit/s); at 8 kbit/s loop_stability settled at 21.1 and
+  loop_agc_steps at 16.0 and 44.8 bit periods, where the runs of the RTL before the
+  timing step at mid could retard printed 2,662 and 2,760 (`make test`).
 - **Two cycle slips in one frame slot can leave a complemented frame marked good**: the
   frame close catches a single Costas cycle slip anywhere in a frame (its sync word, its
   data, the next sync word). With one slip in a frame's sync word and a second between
@@ -305,11 +311,14 @@ usher_mod's (doc/implementation_flow.rst says which tree each was run on).
 - **usher_mod**: CLK_DIV = 64 is not run at block level (run time); the loopback runs
   without the usher_mod checker (the block tests bind it); usher_mod accepts any sync
   word, so a loopback with a word that usher_demod rejects never locks.
-- **Tight LOCK margins**: in top_full_rate the 1 kbit/s channel 2 locked after 477.5 of
-  its 496 bit periods (the other 1 kbit/s channels after 244 to 276) with no false
-  candidate in its status records, and delivered no frame before the run ended; in
-  top_max_length channel 2 (64 kbit/s, 256-word frames, a lead of almost a whole frame)
-  locked after 12,354.6 of 12,736. Both pass.
+- **Tight LOCK margins**: in top_max_length channel 2 (64 kbit/s, 256-word frames, a lead
+  of almost a whole frame) locked after 12,354.6 of 12,736 bit periods; it passes. In the
+  receiver model the worst of model_loop_lock_1k's 800 links locked after 487.5 of its
+  496 (N = 1 and 296 lead bits: its first sync word ends at bit 328, and LOCK two frames
+  later is the earliest the frame synchronizer allows; specification, Loop settings and
+  stability). top_full_rate's 1 kbit/s channel 2, which locked after 477.5 of 496 on the
+  RTL before the timing step at mid could retard, locked after 237.5 in this tree's run
+  (the four 1 kbit/s channels 237.5 to 276.4, each with frames delivered).
 - **Timing slips at the top level are bits lost or repeated on the line**
   (top_bit_slips): the receiver's own slip, a strobe skipped or repeated by the timing
   loop, shifts the frame sync the same way but is not driven. A slip undone by a second
