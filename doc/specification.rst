@@ -518,8 +518,8 @@ the noise of the average at 12 dB Eb/N0 to about 0.2 dB, far inside the 1.3 to 1
 from the centre to an edge.
 
 Measured (``make test``): after the 256-bit budget at 12 dB the RTL made no gain step
-at 1 kbit/s (three channels, 1,044 bits each), one in 10,144 bits on one of two 8 kbit/s
-channels and none at 64 kbit/s (82,944 bits each; loop_agc_steps, limit one per 1,000
+at 1 kbit/s (three channels, 1,044 bits each), none at 8 kbit/s (two channels, 10,144
+bits each) and none at 64 kbit/s (82,944 bits each; loop_agc_steps, limit one per 1,000
 bits); the model (model_loop_agc_steps, 12 links of 4,000 bits per rate) made 0, 3 and
 0 steps in 44,925 bits at 1, 8 and 64 kbit/s, 0, 0.07 and 0 per 1,000 bits. The
 former shift-only AGC (factor-2 steps, band 512 to 1280) made 50 steps in the 25,344
@@ -739,7 +739,7 @@ The timing row at 64 kbit/s is one proportional and two integral steps narrower 
 the rule above (K1 = 0.024, K2 = 0.00012, zeta 1.1): its timing jitter dominated the
 implementation loss. In the model at 6, 7 and 8 dB (model_loop_ber, 8 links of 20,000
 bits) the loss is 0.45, 0.33 and 0.34 dB, timing RMS 0.042 to 0.034 bit (through the
-RTL 0.45, 0.44 and 0.24 dB, make test, ber_64k); with the first
+RTL 0.43, 0.48 and 0.31 dB, make test, ber_64k); with the first
 table's bit_kp = 3, bit_ki = 7 it is 0.80, 0.66 and 0.79 dB (``loop_study.py ber --row
 64000:6,5,0,3,7``). With carrier_ki = 5, bit_kp = 5 and bit_ki = 10 gave 0.37, 0.29 and
 0.32 dB but left the timing of 4 of 40 600-bit links at 12 dB outside the budget (worst

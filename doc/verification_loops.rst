@@ -370,9 +370,8 @@ Known issues and weaknesses found by these tests:
   settle figures between noise seeds at 64 kbit/s exceeds its 64 bit periods. The
   model's version of the check (``python3 tests/model/loop_study.py level_sweep``, 12 seed
   sets) is met in 0 of 12 with the present row and with the former row (6, 5, 0, 3, 7),
-  and in 4 of 12 with the frequency aid off (kf = 12) and bit shifts 3 and 9 (which costs
-  0.64, 0.55 and 0.56 dB of BER, and the carrier frequency window peaked at 60.7 Hz
-  late in a 6,000-bit link of 40). Lock, frames and the AGC band, the use of the test, pass
+  and in 3 of 12 with the frequency aid off (kf = 12) and bit shifts 3 and 9 (which costs
+  0.62, 0.57 and 0.63 dB of BER). Lock, frames and the AGC band, the use of the test, pass
   at every level. Not resolved: the check needs either the same noise and phases on
   every level (the stimulus writer draws them per channel) or a tolerance derived from
   the seed spread, which is a change of the test and not made here.

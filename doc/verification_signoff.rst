@@ -35,8 +35,9 @@ wall-clock limit (``FORMAL_TIMEOUT``, 900 s per proof) fail it.
 Yosys reads the sources through ``read_slang``; its proofs take immediate assertions or a
 clocked ``assert property`` of one expression, so every formal property is written that
 way, and again as concurrent SVA in a bound checker (``tests/checkers/``) that runs in
-Verilator in every test that binds it (the top-level tests bind all checkers); the
-bit-timing properties (1.4) have no such twin yet.
+Verilator in every test that binds it (the top-level tests bind all checkers); of the
+bit-timing properties (1.4) those the twin column of 1.4 names have theirs in
+usher_bit_timing_checker, the others none.
 
 Parameters. The properties below do not depend on the number of channels or the frame
 length, so the proofs use small legal values: CHANNELS = 3 for the control path (two
@@ -460,9 +461,9 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage`` on a clean clone of the tree with the false-alignment rule):
-lines 552 of 553 (99.8 %), branches 263 of 265 (99.2 %), all 36 cover points of the plan
-hit. The two
+Result (``make coverage`` in the ``.ci/run`` of this tree on a clean clone, with the
+two-sided timing step at mid): lines 553 of 554 (99.8 %), branches 267 of 269 (99.3 %),
+all 39 cover points of the plan hit. The two
 branches of the mixer's limit are reached only below SMP_W = 12, by the mixer run at
 SMP_W = 8; without it the branches were 253 of 257 (98.4 %).
 
@@ -470,6 +471,7 @@ SMP_W = 8; without it the branches were 253 of 257 (98.4 %).
 file                  lines              branches
 ====================  =================  ==============
 usher_agc.v           25/25 100.0 %      37/38 97.4 %
+usher_bit_nco.v       1/1 100.0 %        4/4 100.0 %
 usher_bit_sync.v      10/10 100.0 %      16/16 100.0 %
 usher_carrier_lock.v  3/3 100.0 %        6/6 100.0 %
 usher_cfg_store.v     33/33 100.0 %      10/10 100.0 %
@@ -490,7 +492,7 @@ usher_mixer.v         2/2 100.0 %        4/4 100.0 %
 usher_out_reg.v       15/15 100.0 %      8/8 100.0 %
 usher_ram_1p.v        6/6 100.0 %        4/4 100.0 %
 usher_status.v        11/11 100.0 %      5/5 100.0 %
-total                 552/553 99.8 %     263/265 99.2 %
+total                 553/554 99.8 %     267/269 99.3 %
 ====================  =================  ==============
 
 Not reached, and not excluded, since a test could reach them:

@@ -1,7 +1,8 @@
 # usher-demod
 
-Release 1.0 of usher_demod, with two changes made after it (a frame synchronizer that leaves
-a LOCK on a false alignment, and constraints that time hold at the ports), and its first
+Release 1.0 of usher_demod, with three changes made after it (a frame synchronizer that
+leaves a LOCK on a false alignment, constraints that time hold at the ports, and a bit
+synchronizer whose timing step at mid retards as well as advances), and its first
 companion block usher_mod.
 
 usher-demod is a Verilog-2005 IP block that receives up to 16 BPSK telemetry links in
@@ -72,7 +73,7 @@ parameter value stops elaboration. `make coverage` rebuilds a set of tests with
 Verilator's line and branch coverage and checks the per-file figures and the test plan's
 cover points; `make formal` runs the SymbiYosys proofs; `make mutants` runs the table of
 deliberate test bugs (`doc/verification_signoff.rst`). On this 8-core machine `.ci/run`
-on a clean clone of this tree took 57 minutes while a layout run shared the machine (22
+on a clean clone of this tree took 54 minutes while a layout run shared the machine (22
 minutes for release 1.0 on an otherwise idle machine).
 
 `make synth` runs the synthesis step of OpenROAD-flow-scripts (it needs `FLOW_HOME` and
@@ -177,7 +178,7 @@ run on).
   in noise, offset sign and phases as well as in level, and with the new carrier path
   that seed-to-seed spread exceeds 64 bit periods at 64 kbit/s. Two settings rows were
   tried (specification, Loop settings and stability); a wider row met the check in
-  4 of 12 seed sets in the model at a BER loss of 0.55 to 0.64 dB, so the row that the
+  3 of 12 seed sets in the model at a BER loss of 0.57 to 0.63 dB, so the row that the
   acquisition and BER figures favour stays. Re-drawing the same noise and phases at every
   level would isolate the level, but that changes the test and is not done.
 - **Timing loop: rare late timing settle figures**. The timing step at mid retards as
@@ -194,8 +195,7 @@ run on).
   marked good (top_bit_slips drives such slips on the line). Through the RTL every timing
   settle figure of the loop tests lies within the budget (at most 234.4 bit periods,
   loop_inverted at 64 kbit/s); at 8 kbit/s loop_stability settled at 21.1 and
-  loop_agc_steps at 16.0 and 44.8 bit periods, where the runs of the RTL before the
-  timing step at mid could retard printed 2,662 and 2,760 (`make test`).
+  loop_agc_steps at 16.0 and 44.8 bit periods (`make test`).
 - **Two cycle slips in one frame slot can leave a complemented frame marked good**: the
   frame close catches a single Costas cycle slip anywhere in a frame (its sync word, its
   data, the next sync word). With one slip in a frame's sync word and a second between
@@ -289,8 +289,8 @@ run on).
   require a FILL page); no eqy proof is claimed (doc/verification_signoff.rst).
 - **Coverage**: the branches not reached by the coverage runs are listed by
   `make coverage` (among them the write-queue-full page release, covered by a formal proof
-  and by unit_frame_out_queue_full, which is not a coverage run; the mixer limit, which
-  only SMP_W below 12 reaches). The loop, BER, use-case and loopback scenarios, the
+  and by unit_frame_out_queue_full, which is not a coverage run, and the initial AGC
+  code's clamp at zero, which no legal bit-rate word reaches). The loop, BER, use-case and loopback scenarios, the
   top-level scenarios of this release and the Icarus runs are not coverage runs.
 - **Top-level lock-time tolerance**: the scoreboard accepts a lock up to 4 samples
   after the model's, reasoned from the skid and the hazard rule, not derived from the
