@@ -305,45 +305,47 @@ LOCK: the acceptance errs on the safe side.
 Measured figures
 ================
 
-usher_demod at the default parameters, this tree's RTL (with the false-alignment rule) and
-constraints (with the port minimum delays): one ``make pnr-demod`` run (its check printed
+usher_demod at the default parameters, this tree's RTL (with the false-alignment rule and
+the timing step at mid that retards as well as advances) and constraints (with the port
+minimum delays): one ``make pnr-demod`` run on a clone of the tree (its check printed
 these figures), then ``make gls-synth gls-routed gls-xprop power`` on the netlists of that
 run:
 
 ==========================================  ==================================================
 figure                                      value
 ==========================================  ==================================================
-setup slack, slow / fast corner             +0.467 ns / +5.511 ns, no failing endpoint (slow:
+setup slack, slow / fast corner             +0.688 ns / +5.592 ns, no failing endpoint (both:
                                             s_cfg_sync_word -> the cfg store's held enable,
                                             the sync-word check after the 3.75 ns input
                                             delay)
-hold slack, slow / fast corner              +0.170 ns / +0.077 ns, no failing endpoint
-                                            (p4_a_carry_reg to p5_a_carry_reg, a bank
-                                            straight into the next)
-hold slack at the ports, slow / fast        inputs +0.625 / +0.177 ns (m_sts_ready to the
-                                            status output register), outputs +1.586 /
-                                            +0.673 ns
+hold slack, slow / fast corner              +0.169 ns / +0.066 ns, no failing endpoint
+                                            (p7_prev_norm_i_reg, p7_prev_norm_q_reg to the
+                                            partition C entries, a bank straight into the
+                                            context)
+hold slack at the ports, slow / fast        inputs +0.554 / +0.168 ns (rst to the status
+                                            drop counter), outputs +1.542 / +0.638 ns
+                                            (the status output register to m_sts_dropped)
 router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0); the detailed
-                                            router reached 0 after its 5th pass (15,643
-                                            faults after the first), then four rounds of
-                                            antenna diodes (34, 1, 1, 1) with incremental
-                                            routing
-cells, flops, clock gates, SRAM macros      36,484 (34,399 after synthesis), 5,465, 97, 1
+                                            router reached 0 after its 5th pass (19,731
+                                            faults after the first), then two rounds of
+                                            antenna diodes (15, 1) with incremental routing
+cells, flops, clock gates, SRAM macros      36,483 (34,528 after synthesis), 5,479, 97, 1
                                             (RM_IHPSG13_1P_4096x16_c3_bm_bist); clock-tree
-                                            synthesis placed 587 hold buffers
-standard-cell area, SRAM area, die          643,987 um2, 257,609 um2, 2,250,000 um2
+                                            synthesis placed 615 hold buffers
+standard-cell area, SRAM area, die          641,806 um2, 257,609 um2, 2,250,000 um2
 ``gls-synth``, ``gls-routed``               PASS each: 1 frame matched the model, LOCK after
                                             249.5 bit periods (limit 496), 211,015 cycles,
-                                            211,008 checked for X; 353 s and 242 s
+                                            211,008 checked for X; 246 s each
 ``gls-xprop-synth``, ``-routed``            PASS each: every control output known from reset
                                             edge 1 of 8 on, 260 edges checked
-``power`` (typical corner, routed           eight channels 11.876 mW (clock 4.337, sequential
-parasitics, VCD of both runs)               3.814, combinational 3.697, SRAM 0.028, leakage
-                                            0.078); one of eight 4.101 mW (clock 2.653,
-                                            sequential 1.191, combinational 0.228); ratio
-                                            0.345, limit 0.40: PASS; 112,385 pins annotated
-                                            from each VCD, 38 antenna-diode pins from their
-                                            nets (release 1.0: 0.329)
+``power`` (typical corner, routed           eight channels 11.980 mW (clock 4.452, sequential
+parasitics, VCD of both runs)               3.846, combinational 3.654, SRAM 0.028, leakage
+                                            0.078); one of eight 4.054 mW (clock 2.614,
+                                            sequential 1.193, combinational 0.219); ratio
+                                            0.338, limit 0.40: PASS; 112,338 pins annotated
+                                            from each VCD, 21 antenna-diode pins from their
+                                            nets (release 1.0: 0.329); gls runs 425 s and
+                                            48 s
 ==========================================  ==================================================
 
 The release 1.0 layout (old RTL, port delays of 3.75 ns as both maximum and minimum) had
@@ -351,7 +353,7 @@ setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns and 35,727 cells; its hold fig
 not cover the port paths.
 
 In the one-channel run the clock tree and the flops outside the clock gates (the control
-state of the issue stage, cfg store, frame buffer and frame out) carry most of the 4.10
+state of the issue stage, cfg store, frame buffer and frame out) carry most of the 4.05
 mW; the datapath banks and context entries of the seven idle channels take no clock.
 
 usher_mod at the default parameters, with the port minimum delays: one ``make pnr-mod``

@@ -240,9 +240,10 @@ Features and interfaces
      - unit_ram_1p, unit_clock_gate (simulation views)
      - release 1.0: setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns (slow / fast), 0 DRC,
        0 unrouted, 35,727 cells, 97 clock gates; after it, with the false-alignment rule and
-       the port minimum delays: setup +0.467 / +5.511 ns, hold +0.170 / +0.077 ns, port
-       hold in +0.625 / +0.177 ns, out +1.586 / +0.673 ns, 0 DRC, 0 unrouted, 36,484 cells
-       (make pnr, pnr-demod; README and implementation_flow.rst)
+       the port minimum delays and the two-sided timing step at mid: setup +0.688 / +5.592
+       ns, hold +0.169 / +0.066 ns, port hold in +0.554 / +0.168 ns, out +1.542 / +0.638
+       ns, 0 DRC, 0 unrouted, 36,483 cells (make pnr, pnr-demod, check output read; README
+       and implementation_flow.rst)
      - recorded
    * - One sample per clock: 16 channels at 5 MS/s fill it exactly
      - 4.1, 4.2
@@ -467,8 +468,8 @@ Use cases and acceptance tests
      - make power (two routed-netlist runs)
      - -
      - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power);
-       after the release, on the layout with the port minimum delays: 4.101 mW vs
-       11.876 mW, ratio 0.345 (make power, log read)
+       on this tree's layout (port minimum delays, two-sided timing step): 4.054 mW vs
+       11.980 mW, ratio 0.338 (make power, log read)
      - met
    * - Use case 5: a cfg write resets only its own channel to SCAN
      - 4.3
@@ -687,8 +688,9 @@ CI and sign-off rules
        implementation_flow.rst, logs not read. Those hold figures did not cover the
        ports (the 3.75 ns was also the minimum delay). After the release, with minimum
        delays of 0 ns in and -0.1 ns out: usher_mod setup +2.784 / +6.443 ns, hold +0.185
-       / +0.044 ns (an input path); usher_demod setup +0.467 / +5.511 ns, hold +0.170 /
-       +0.077 ns; 0 DRC, 0 unrouted for both (pnr-mod, pnr-demod, their check logs read)
+       / +0.044 ns (an input path); usher_demod (this tree's RTL) setup +0.688 / +5.592
+       ns, hold +0.169 / +0.066 ns; 0 DRC, 0 unrouted for both (pnr-mod, pnr-demod, their
+       check logs read)
      - recorded
    * - The synthesized netlist passes one top-level test; from X in Icarus it leaves reset
        with every control output known

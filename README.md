@@ -127,11 +127,10 @@ advances it (specification, Bit synchronizer). Every `make test`, `make coverage
 clean clone: `make test` ran 144 tests, 141 passed, 0 failed, 3 known failures (listed in
 `tests/known_failures.txt`); `make coverage`, `make formal` and `make mutants` passed
 with the figures below. The layout, gate-level and power figures of usher_demod are
-from one `make pnr-demod` run of its RTL with the false-alignment rule, before the timing
-step at mid could retard, and the gate-level and power targets on its netlists; they
-were not run again on this tree's usher_demod RTL. Those of usher_mod are from
-`make pnr-mod` and `make gls-mod` (doc/implementation_flow.rst says which tree each was
-run on).
+from one `make pnr-demod` run of this tree's RTL and constraints and the gate-level and
+power targets on its netlists; those of usher_mod are from `make pnr-mod` and
+`make gls-mod` on its RTL, which this tree did not change (doc/implementation_flow.rst
+says which tree each was run on).
 
 | figure | target | measured | by |
 | --- | --- | --- | --- |
@@ -160,12 +159,12 @@ run on).
 | line and branch coverage of rtl/ | 90 % each | 99.8 % of lines (553 of 554), 99.3 % of branches (267 of 269); 39 of 39 cover points hit | `make coverage` |
 | formal proofs of the key control properties | all proved | 24 of 24 runs passed: 22 proofs (issue and cfg store, the sync-word check over every word, frame sync with the frame close and the false-alignment rule, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4, one channel's bit-timing loop of usher_bit_nco and the bit synchronizer's filter at PHASE_W 20, 24 and 28) and two cover runs, one that reaches the false-alignment exit from reset and one that reaches a mid whose step puts the bit phase back below the half turn, the second crossing without a strobe and the boundary after it | `make formal` |
 | mutants | every one killed, at most 2 waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.467 ns (slow), +5.511 ns (fast); hold +0.170 ns (slow), +0.077 ns (fast); hold at the ports: inputs +0.625 / +0.177 ns, outputs +1.586 / +0.673 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
-| usher_demod area and cells | none | 36,484 cells (34,399 after synthesis; 587 hold buffers), 5,465 flops, 97 clock gates, one 4096 x 16 SRAM; 643,987 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
+| usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.688 ns (slow), +5.592 ns (fast); hold +0.169 ns (slow), +0.066 ns (fast); hold at the ports: inputs +0.554 / +0.168 ns, outputs +1.542 / +0.638 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
+| usher_demod area and cells | none | 36,483 cells (34,528 after synthesis; 615 hold buffers), 5,479 flops, 97 clock gates, one 4096 x 16 SRAM; 641,806 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
 | usher_mod routed | as usher_demod | setup +2.784 ns (slow), +6.443 ns (fast); hold +0.185 ns (slow), +0.044 ns (fast), the worst hold paths being those from the inputs (outputs +1.102 / +0.426 ns); 0 DRC errors, 0 unrouted nets; 5,355 cells, 319 flops, 10 clock gates, 68,171 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
 | gate-level: one top-level scenario on the synthesized and the routed netlist | passes | usher_demod: gls_smoke (one channel, 64 kbit/s) on both netlists, 1 frame matched the model, LOCK after 249.5 bit periods (limit 496), 211,015 cycles with no X on a control output; usher_mod: 520,992 cycles, 32,506 samples and 6 cfg writes as its cycle model, 0 mismatches, on both netlists | `make gls-synth gls-routed`, `make gls-mod` |
 | gate-level: reset from X, control outputs known after reset | every one known | usher_demod: every control output (s_smp_ready, s_cfg_ready, m_frm_valid, first, last, sum_ok, err_input, err_overrun, lock, m_sts_valid) known from reset edge 1 of 8, synthesized and routed; usher_mod: known from reset edge 0 of 8, both netlists | `make gls-xprop`, `make gls-mod` |
-| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 4.101 mW, all eight 11.876 mW: 34.5 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load; 32.9 % on the release 1.0 layout) | `make power` |
+| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 4.054 mW, all eight 11.980 mW: 33.8 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load; 32.9 % on the release 1.0 layout) | `make power` |
 
 ## Known issues
 
@@ -331,9 +330,9 @@ run on).
 - **CARRIER_INC is set by the integrator with PHASE_W** (round(0.2 x 2^PHASE_W) for 1 MHz
   at 5 MS/s); elaboration checks only CARRIER_INC >= 1, so the default at another PHASE_W
   gives another carrier frequency.
-- **Layout margins**: the routed usher_demod meets setup by 0.467 ns at the slow corner
+- **Layout margins**: the routed usher_demod meets setup by 0.688 ns at the slow corner
   (s_cfg_sync_word through the cfg store's sync-word check, after the 3.75 ns input
-  delay) and hold by 0.077 ns at the fast corner; usher_mod holds by 0.044 ns at the fast
+  delay) and hold by 0.066 ns at the fast corner; usher_mod holds by 0.044 ns at the fast
   corner on an input path. The port minimum delays are an integration rule: an input must
   not change earlier than 0 ns after the clock edge at the block's clk pin, and a flop
   that captures an output outside may need at most 0.1 ns of hold
