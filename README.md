@@ -145,7 +145,7 @@ says which tree each was run on).
 | timing slips: line bits lost or repeated after LOCK | no corrupted frame marked good, relock within budget | 148 frames matched, 26 with sum_ok low (7 of them with a matching Fletcher-32, rejected by the next sync word), none marked good; relock 385.0 to 959.0 bit periods, each within its limit | `make test` (top_bit_slips) |
 | sync word copied at a fixed payload offset, first six true sync words with 3 bit errors, 64 kbit/s, N = 3, 16 dB | LOCK on the true boundary within 7 frames of the first LOCK slot that saw a clean true word (specification, Recovery); then every frame good | 5 of 5 channels locked on the copy, each left it after 4 suspect frames; LOCK on the true boundary 737 to 748 bit periods (6.58 to 6.68 frames) after that slot (limit 784); 9 to 10 good frames per channel to the end, all equal to the sent frames | `make test` (top_false_lock) |
 | the same on a clean line, line running before enable, 7 channels (one copy inverted) | LOCK within 256 bit periods + 3 frames, or + 7 more frames after a false LOCK | 3 of 7 channels locked on the copy (one inverted); LOCK on the true boundary 1,004.9 to 1,017.6 bit periods after enable (limit 1,376), the other channels 271.0 to 305.6 (limit 592); good frames to the end | `make test` (top_false_lock_clean) |
-| false-alignment rule in the receiver model | no exit on a true alignment; recovery within the specification's bound | use case 1 (173 frames in LOCK) and BER 6, 7, 8 dB (335, 336, 335 frames, 294, 169, 51 failed checksums): 0 suspect frames, 0 exits; payload copies, 48 links each: 20 of 48 (line running before enable) recovered in 960.7 to 972.4 bit periods (limit 1,008), 48 of 48 (first six sync words corrupted) in 737.0 to 748.0 (limit 784), 0 of 48 with random lead bits locked on the copy | `make test` (model_loop_false_lock) |
+| false-alignment rule in the receiver model | no exit on a true alignment with a random payload; recovery within the specification's bound | use case 1 (173 frames in LOCK) and BER 6, 7, 8 dB (335, 336, 335 frames, 294, 169, 51 failed checksums): 0 suspect frames, 0 exits; payload copies, 48 links each: 20 of 48 (line running before enable) recovered in 960.7 to 972.4 bit periods (limit 1,008), 48 of 48 (first six sync words corrupted) in 737.0 to 748.0 (limit 784), 0 of 48 with random lead bits locked on the copy | `make test` (model_loop_false_lock) |
 | true LOCK on a payload with the sync word at a fixed place (copy at payload bit 4), 64 kbit/s, N = 32, receiver model, 400 frames per point | design: after an exit by the false-alignment rule, LOCK on the true boundary within 9 frames of a false candidate (specification, Recovery); no exit with a random payload | 6, 7, 8, 12 dB: 28, 13, 0, 0 true LOCKs ended by the rule, each back on the true boundary 9 frame slots after the exit, at most 5,148 bit periods after the first candidate (bound 5,184); good frames 16, 136, 332, 392 (random payload: 53, 195, 332, 392, no exit) | `make test` (model_loop_copy_true_lock) |
 | carrier, timing and AGC settling from +-200 Hz, 12 dB | design: 256 bit periods | carrier 44.4 to 131.6, timing 16.0 to 140.5, AGC 15.9 to 45.9 bit periods on all eight channels (1, 8, 64 kbit/s) | `make test` (loop_acquisition) |
 | 1 kbit/s at +-200 Hz, 12 dB, receiver model | design: carrier within 256 bit periods, no slip, 20 seeds | 40 links: carrier at most 82.1 (median 50.8) bit periods, 0 slips; timing at most 150.6 bit periods (printed, not gated) | `make test` (model_loop_acquisition_1k) |
