@@ -52,6 +52,14 @@ def bit_rate_word(bit_rate):
     return int(round(bit_rate / SAMPLE_RATE * 2 ** PHASE_W))
 
 
+def channel_settings(bit_rate, shifts, sync_word, frame_len):
+    """cfg settings of one channel: the rate word and the five loop shifts of a table row
+    (carrier_kp, carrier_ki, carrier_kf, bit_kp, bit_ki), sync word and frame length."""
+    return dict(bit_rate=bit_rate_word(bit_rate), carrier_kp=shifts[0], carrier_ki=shifts[1],
+                carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=sync_word,
+                frame_len=frame_len)
+
+
 def theory_ber(ebn0_db):
     return 0.5 * math.erfc(math.sqrt(10.0 ** (ebn0_db / 10.0)))
 
@@ -87,6 +95,11 @@ class Link:
     def position(self, sample_time):
         """Line bit position (in bits) at a sample time; bit k spans [k, k + 1)."""
         return self.timing_phase + np.asarray(sample_time, dtype=np.float64) / self.samples_per_bit
+
+    def line_bit(self, index):
+        """Line bit decided at a boundary sample: the receiver's bit ends between samples index
+        and index + 1, so the bit position there, rounded, less one."""
+        return int(np.rint(self.position(index + 0.5))) - 1
 
     def chunks(self, size=CHUNK_SAMPLES):
         for start in range(0, self.n_samples, size):
@@ -136,8 +149,7 @@ def run_link(job):
     bit_rate, shifts, offset_hz, seed, n_bits, level_db, ebn0_db, constants = job
     apply_constants(constants)
     link = Link(bit_rate, offset_hz, n_bits, seed, ebn0_db=ebn0_db, level_db=level_db)
-    settings = dict(bit_rate=bit_rate_word(bit_rate), carrier_kp=shifts[0], carrier_ki=shifts[1],
-                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=0, frame_len=1)
+    settings = channel_settings(bit_rate, shifts, 0, 1)
     channel = model.ChannelModel(settings, trace=True)
     for start, samples in link.chunks():
         channel.run(samples, start)
@@ -651,10 +663,7 @@ def run_copy_link(job):
     link = Link(COPY_RATE, offset_hz, n_bits, np.random.SeedSequence(COPY_SEED[1], spawn_key=(link_number,)),
                 ebn0_db=COPY_EBN0_DB, sigma=COPY_SIGMA_LSB)
     link.bits, offset, lead = copy_line(link_number, variant, n_bits)
-    shifts = SHIFTS[COPY_RATE]
-    settings = dict(bit_rate=bit_rate_word(COPY_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
-                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=COPY_SYNC,
-                    frame_len=COPY_WORDS)
+    settings = channel_settings(COPY_RATE, SHIFTS[COPY_RATE], COPY_SYNC, COPY_WORDS)
     receiver = FrameSyncRecorder(settings)
     for start, samples in link.chunks():
         receiver.run(samples, start)
@@ -662,8 +671,7 @@ def run_copy_link(job):
     true_end = lead + usher_tx.SYNC_BITS - 1
     copy_end = lead + usher_tx.SYNC_BITS + offset + usher_tx.SYNC_BITS - 1
 
-    def line_bit(index):
-        return int(np.rint(link.position(index + 0.5))) - 1
+    line_bit = link.line_bit
 
     log = receiver.bit_log
     analysis = frame_sync_analysis(log, COPY_SYNC, COPY_WORDS, line_bit, true_end, copy_end)
@@ -843,10 +851,7 @@ def run_copy_true_link(job):
                 np.random.SeedSequence(COPY_TRUE_SEED[1], spawn_key=(int(round(10 * ebn0_db)), run)),
                 ebn0_db=ebn0_db)
     link.bits = bits
-    shifts = SHIFTS[COPY_RATE]
-    settings = dict(bit_rate=bit_rate_word(COPY_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
-                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=COPY_SYNC,
-                    frame_len=COPY_TRUE_WORDS)
+    settings = channel_settings(COPY_RATE, SHIFTS[COPY_RATE], COPY_SYNC, COPY_TRUE_WORDS)
     receiver = FrameSyncRecorder(settings)
     for start, samples in link.chunks():
         receiver.run(samples, start)
@@ -854,8 +859,7 @@ def run_copy_true_link(job):
     true_end = lead + usher_tx.SYNC_BITS - 1
     copy_end = true_end + COPY_TRUE_OFFSET + usher_tx.SYNC_BITS
 
-    def line_bit(index):
-        return int(np.rint(link.position(index + 0.5))) - 1
+    line_bit = link.line_bit
 
     analysis = frame_sync_analysis(log, COPY_SYNC, COPY_TRUE_WORDS, line_bit, true_end, copy_end)
     episodes = analysis["episodes"]
@@ -1047,10 +1051,7 @@ def run_lock_link(job):
     link_number, constants = job
     apply_constants(constants)
     link, n_words, lead, offset_hz, budget = lock_link(link_number)
-    shifts = SHIFTS[LOCK_RATE]
-    settings = dict(bit_rate=bit_rate_word(LOCK_RATE), carrier_kp=shifts[0], carrier_ki=shifts[1],
-                    carrier_kf=shifts[2], bit_kp=shifts[3], bit_ki=shifts[4], sync_word=LOCK_SYNC,
-                    frame_len=n_words)
+    settings = channel_settings(LOCK_RATE, SHIFTS[LOCK_RATE], LOCK_SYNC, n_words)
     channel = model.ChannelModel(settings)
     lock_bits = None
     for start, samples in link.chunks(int(LOCK_CHUNK_BITS * link.samples_per_bit)):
