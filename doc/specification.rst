@@ -49,7 +49,8 @@ are in ``rtl/usher_defs.vh``.
                                                     +--------------+
 
    pipeline:  P1 NCOs | P2 sine table | P3 mixer | P4 integrate & dump | P5 AGC normalize
-              | P6 phase and frequency detectors, timing error, AGC level, carrier lock
+              | P6 phase and frequency detectors, timing error, AGC level, carrier and
+              | timing lock
               | P7 loop filters, decision | P8 frame sync, Fletcher-32, status record
               | P9 frame buffer write queue, status FIFO
 
@@ -208,7 +209,7 @@ P4     integrate and dump I and Q; bit sum; initial     B (integrators)         
        AGC code from the rate word
 P5     AGC normalization of dumped sums                 C (AGC, gate, FLL, lock)     -
 P6     Costas and FLL detectors, timing error, AGC      -                            -
-       level, carrier lock detector
+       level, carrier and timing lock detectors
 P7     carrier and timing PI filters, bit decision      -                            A (every sample),
                                                                                      C (strobe or restart)
 P8     frame sync, word assembly, Fletcher-32, status   D (frame)                    D (bit or restart)
@@ -228,7 +229,8 @@ channel every 16 cycles whatever CHANNELS is, so it never sees s_smp_ready low.
 Settings are selected from the channel's store one stage before their use and
 travel in that stage's bank, which keeps the settings multiplexers off the long
 paths: the initial AGC code is computed at P4 (used at P5), the loop shifts are
-selected at P6 (used by the P7 filters), the sync word and frame length at P7
+selected at P6 (used by the P7 filters; the timing loop's proportional shift with its
+gear, 5.9), the sync word and frame length at P7
 (used at P8; P9 takes the frame length from P8 with the word event). A cfg write
 applies only while its channel has no sample in P1 .. P9 (4.3), so the value is
 the one the later stage would have selected.
@@ -363,6 +365,9 @@ C          prev_norm_i,           12 signed      normalized sums of the         
 C          lock_average           16 signed      lock detector average,          0
                                                  4 fraction bits
 C          carrier_lock           1              carrier lock detector           0
+C          timing_average         TL_AVG_W = 10  timing lock detector average,   TL_INIT = 512
+                                                 1023 = every bit split (5.9)
+C          timing_lock            1              timing lock detector            0
 D          fs_state               2              SCAN/CHECK/VERIFY/LOCK          SCAN
 D          shift_reg              32             last 32 bits, after flip        0
 D          polarity               1              data inversion                  0
@@ -377,7 +382,7 @@ D          sync_seen              1              sync word seen off the         
 D          suspect_count          SUSPECT_W = 2  consecutive suspect frames      0
 =========  =====================  =============  ==============================  =====================
 
-For 8 channels the context is 8 x 329 = 2,632 bits of flops (A 88, B 75, C 78,
+For 8 channels the context is 8 x 340 = 2,720 bits of flops (A 88, B 75, C 89,
 D 88 bits per channel).
 
 5. Datapath arithmetic (per sample, in this order)
@@ -613,7 +618,7 @@ boundary. On ``mid``::
 
    abs_i            = |norm_i|                                    (ABS_W = 11 bits)
    timing_error     = abs_i - prev_abs_i                          (TED_W = 13 bits signed)
-   bit_step         = (timing_error <<< TED_SHIFT) >>> bit_kp
+   bit_step         = (timing_error <<< TED_SHIFT) >>> bit_kp_gear   (5.9)
    bit_rate_step    = (timing_error <<< TED_SHIFT) >>> bit_ki
    bit_phase_next   = clamp(bit_phase_advanced + bit_step, 0, 2^PHASE_W - 1)
    bit_rate_adjust_next = clamp(bit_rate_adjust + bit_rate_step, -RATE_LIMIT, +RATE_LIMIT)
@@ -629,7 +634,7 @@ the second crossing from being a mid). The clamp to the phase register's range
 keeps the boundary of this bit after the mid and before the next bit's mid, so a
 step never repeats or skips a strobe. In a channel only its upper bound acts: at mid
 bit_phase_advanced is at least 2^(PHASE_W-1) and a step retards by at most
-2047 x 2^TED_SHIFT = 2^(PHASE_W-1) - 2^(PHASE_W-12), so the phase stays at or above
+2047 x 2^TED_SHIFT (bit_kp_gear = 0) = 2^(PHASE_W-1) - 2^(PHASE_W-12), so the phase stays at or above
 2^(PHASE_W-12); the lower bound keeps the unit's result defined for any input. On
 ``boundary``::
 
@@ -640,8 +645,56 @@ bit_phase_advanced is at least 2^(PHASE_W-1) and a step retards by at most
 Without a strobe the timing values pass unchanged (bit_phase_next =
 bit_phase_advanced). The decision uses the raw sums, not the normalized ones.
 
-5.9 Loop settings and stability
--------------------------------
+5.9 Timing lock detector and gear (usher_timing_lock)
+-----------------------------------------------------
+
+The early-late error of 5.8 is zero on average not only at the bit edge but also half
+a bit away from it, where the estimated boundary sits in the middle of a line bit and
+both gates lie inside one bit. That null is unstable, but near it the loop moves away
+only as fast as its proportional gain and the noise push it: with the narrow 64 kbit/s
+row (K1 = 0.024, 5.10) a link that starts there can stay for hundreds of bit periods.
+The timing lock detector tells the two points apart, and while it reports the timing
+unlocked the proportional step is twice as large (one shift less): the wide gear pulls
+in, the narrow row tracks and sets the BER.
+
+On ``boundary``::
+
+   split                = norm_i[NORM_W-1] xor prev_norm_i[NORM_W-1]
+   split_level          = split ? TL_FULL : 0                          (TL_FULL = 2^TL_AVG_W - 1)
+   timing_average_next  = timing_average + ((split_level - timing_average) >>> TL_AVG_SHIFT)
+   timing_lock_next     = timing_lock ? (timing_average_next < TL_OFF)
+                                      : (timing_average_next < TL_ON)
+
+On ``mid`` and without a strobe both values pass unchanged. At mid::
+
+   bit_kp_gear          = timing_lock ? bit_kp : max(bit_kp - 1, 0)
+
+with timing_lock as read with partition C (the update of a boundary acts from the next
+mid on). TL_AVG_W = 10, TL_AVG_SHIFT = 5 (about 32 bits), TL_ON = 128 (1/8), TL_OFF
+= 256 (1/4), TL_INIT = 512 (1/2); the average stays in 0 .. 1023 (a step of at most
+1/32 of the distance to 0 or TL_FULL, rounded towards minus infinity, ends at 0 after
+a run of unsplit bits).
+
+At a boundary ``prev_norm_i`` holds the first half of the bit, because the strobes
+alternate mid, boundary (5.3), so ``split`` says that the bit's two half-bit gates
+have opposite signs. With the estimated boundary within a quarter bit of the bit edge
+each gate lies mostly in one line bit and the two agree but for noise: a half-bit gate
+has the sign error probability of BPSK at Eb/N0 - 3 dB, so the split fraction is
+about 2 x 2.3 % at 6 dB and 0.007 % at 12 dB. More than a quarter bit off, one gate
+lies mostly in the next line bit, so every transition splits the bit: the fraction
+is the transition density, about 1/2. The average estimates that fraction; TL_INIT =
+1/2 makes a restarted channel start unlocked, in the wide gear. The thresholds are
+the hysteresis: a tracking loop that meets a burst of noise does not leave the narrow
+gear unless the average passes 1/4, and leaving it only widens the proportional step,
+so a false unlock adds timing jitter for a few tens of bits.
+
+The integral shift keeps bit_ki in both gears, so the rate estimate carries over the
+gear change without a step; bit_kp = 0 has no wider gear. The wide gear doubles K1
+(5.10); every row stays inside the stable region with it (the largest is K1 = 0.1 at
+bit_kp = 2, against the bound 2 - K2/2).
+
+5.10 Loop settings and stability
+--------------------------------
 
 Linear model, per update (one update per half bit for the carrier, one per bit
 for the timing loop), with the arm amplitude M inside the AGC band, Nh = 2^(PHASE_W-1)/W samples per
@@ -1132,12 +1185,20 @@ usher_costas_loop #(PHASE_W)
    ``carrier_ki[5]``, ``carrier_kf[5]``, ``carrier_phase_advanced``,
    ``carrier_freq`` -> out ``carrier_phase_next``, ``carrier_freq_next``.
 
+usher_timing_lock
+   detector (P6): in ``norm_i``, ``prev_norm_i`` (12 signed),
+   ``timing_average[TL_AVG_W]``, ``timing_lock`` -> out ``timing_average_next``,
+   ``timing_lock_next`` (the boundary update; usher_demod keeps the context values on
+   other strobes);
+   gear (P6, into the P7 register): in ``gear_bit_kp[5]``, ``gear_timing_lock`` -> out
+   ``bit_kp_gear[5]``.
+
 usher_bit_sync #(PHASE_W, SMP_W)
    detector: in ``norm_i``, ``prev_abs_i[11]`` -> out ``abs_i[11]``,
    ``timing_error[TED_W] signed``;
    filter (P7): in ``filter_timing_error``, ``filter_abs_i``,
    ``filter_prev_abs_i``, ``mid_strobe``,
-   ``boundary_strobe``, ``bit_kp[5]``, ``bit_ki[5]``, ``bit_phase_advanced``,
+   ``boundary_strobe``, ``bit_kp[5]`` (bit_kp_gear), ``bit_ki[5]``, ``bit_phase_advanced``,
    ``bit_rate_adjust`` -> out ``bit_phase_next``, ``bit_rate_adjust_next``,
    ``prev_abs_i_next``;
    decision: in ``bit_sum`` -> out ``bit_decision``.
