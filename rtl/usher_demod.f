@@ -11,6 +11,7 @@ rtl/usher_integrator.v
 rtl/usher_agc.v
 rtl/usher_fll.v
 rtl/usher_carrier_lock.v
+rtl/usher_timing_lock.v
 rtl/usher_costas_loop.v
 rtl/usher_bit_sync.v
 rtl/usher_frame_sync.v

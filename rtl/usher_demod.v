@@ -83,8 +83,8 @@ module usher_demod #(
   // B: acc_i, acc_q, first_half_i
   localparam B_W = 3 * ACC_W;
   // C: agc_code, agc_average, prev_abs_i, prev_norm_i, prev_norm_q, lock_average,
-  // carrier_lock
-  localparam C_W = AGC_CODE_W + AGC_AVG_W + ABS_W + NORM_W + NORM_W + CL_AVG_W + 1;
+  // carrier_lock, timing_average, timing_lock
+  localparam C_W = AGC_CODE_W + AGC_AVG_W + ABS_W + NORM_W + NORM_W + CL_AVG_W + 1 + TL_AVG_W + 1;
   // D: fs_state, shift_reg, polarity, bit_count, miss_count, sum1, sum2, check_match,
   // sync_seen, suspect_count
   localparam D_W = FS_STATE_W + SYNC_W + 1 + FRAME_CNT_W + MISS_W + WORD_W + WORD_W + 1 + 1 +
@@ -97,6 +97,8 @@ module usher_demod #(
   localparam [NORM_W-1:0] PREV_NORM_INITIAL = {NORM_W{1'b0}};
   localparam [CL_AVG_W-1:0] LOCK_AVERAGE_INITIAL = {CL_AVG_W{1'b0}};
   localparam CARRIER_LOCK_INITIAL = 1'b0;
+  localparam [TL_AVG_W-1:0] TIMING_AVERAGE_INITIAL = TL_INIT;
+  localparam TIMING_LOCK_INITIAL = 1'b0;
   localparam [D_W-1:0] D_INITIAL = {
     FS_SCAN,
     {SYNC_W{1'b0}},
@@ -623,7 +625,9 @@ module usher_demod #(
     PREV_NORM_INITIAL,
     PREV_NORM_INITIAL,
     LOCK_AVERAGE_INITIAL,
-    CARRIER_LOCK_INITIAL
+    CARRIER_LOCK_INITIAL,
+    TIMING_AVERAGE_INITIAL,
+    TIMING_LOCK_INITIAL
   };
   wire [C_W-1:0] p5_c_current = p5_restart_reg ? p5_c_initial : c_read_data;
   wire [AGC_CODE_W-1:0] p5_agc_code = p5_c_current[C_W-1-:AGC_CODE_W];
@@ -643,6 +647,8 @@ module usher_demod #(
   wire [NORM_W-1:0] p6_prev_norm_q;
   wire [CL_AVG_W-1:0] p6_lock_average;
   wire p6_carrier_lock;
+  wire [TL_AVG_W-1:0] p6_timing_average;
+  wire p6_timing_lock;
   wire [AGC_CODE_W-1:0] p6_agc_code_next;
   wire [AGC_AVG_W-1:0] p6_agc_average_next;
 
@@ -653,7 +659,9 @@ module usher_demod #(
     p6_prev_norm_i,
     p6_prev_norm_q,
     p6_lock_average,
-    p6_carrier_lock
+    p6_carrier_lock,
+    p6_timing_average,
+    p6_timing_lock
   } = p6_c_current_reg;
 
   usher_agc #(
@@ -677,7 +685,8 @@ module usher_demod #(
   );
 
   // ---------------------------------------------------------------------------------
-  // P6: phase and frequency detectors, timing error, AGC level, carrier lock detector.
+  // P6: phase and frequency detectors, timing error, AGC level, carrier and timing lock
+  // detectors, timing gear.
   // ---------------------------------------------------------------------------------
   reg p6_restart_reg;
   reg p6_mid_reg;
@@ -768,14 +777,37 @@ module usher_demod #(
       .carrier_lock_next(p6_carrier_lock_next)
   );
 
+  wire [TL_AVG_W-1:0] p6_timing_average_next;
+  wire p6_timing_lock_next;
+  wire [LOOP_SHIFT_W-1:0] p6_bit_kp;
+  wire [LOOP_SHIFT_W-1:0] p6_bit_kp_gear;
+
+  usher_timing_lock u_timing_lock (
+      .norm_i             (p6_norm_i_reg),
+      .prev_norm_i        (p6_prev_norm_i),
+      .timing_average     (p6_timing_average),
+      .timing_lock        (p6_timing_lock),
+      .timing_average_next(p6_timing_average_next),
+      .timing_lock_next   (p6_timing_lock_next),
+      .gear_bit_kp        (p6_bit_kp),
+      .gear_timing_lock   (p6_timing_lock),
+      .bit_kp_gear        (p6_bit_kp_gear)
+  );
+
   // Partition C values to write back: the updates on a strobe, the current (on a
   // restart, the initial) values otherwise. prev_abs_i is updated by the timing filter.
+  // The timing lock detector compares the two halves of one bit, which it has only at a
+  // boundary (at mid the two gates straddle the estimated boundary instead), so its values
+  // change only there.
   wire [AGC_CODE_W-1:0] p6_agc_code_write = p6_strobe ? p6_agc_code_next : p6_agc_code;
   wire [AGC_AVG_W-1:0] p6_agc_average_write = p6_strobe ? p6_agc_average_next : p6_agc_average;
   wire [NORM_W-1:0] p6_prev_norm_i_write = p6_strobe ? p6_norm_i_reg : p6_prev_norm_i;
   wire [NORM_W-1:0] p6_prev_norm_q_write = p6_strobe ? p6_norm_q_reg : p6_prev_norm_q;
   wire [CL_AVG_W-1:0] p6_lock_average_write = p6_strobe ? p6_lock_average_next : p6_lock_average;
   wire p6_carrier_lock_write = p6_strobe ? p6_carrier_lock_next : p6_carrier_lock;
+  wire [TL_AVG_W-1:0] p6_timing_average_write = p6_boundary_reg ? p6_timing_average_next :
+      p6_timing_average;
+  wire p6_timing_lock_write = p6_boundary_reg ? p6_timing_lock_next : p6_timing_lock;
   // The frequency aid steers the loop only while the carrier is unlocked; the lock value
   // is the one read with partition C, before this sample's update.
   wire p6_fll_enable = !p6_carrier_lock;
@@ -785,11 +817,13 @@ module usher_demod #(
   wire [TED_W-1:0] p6_timing_error;
 
   // Loop shifts of the P6 channel, used by the P7 filters only on a strobe: selected here
-  // so that the settings multiplexer is not in front of the P7 shifters.
+  // so that the settings multiplexer is not in front of the P7 shifters. The timing gear
+  // is applied here too, with the timing lock read with partition C: a boundary's update
+  // acts from the next mid on, and the P7 shifter sees one registered shift.
   wire [LOOP_SHIFT_W-1:0] p6_carrier_kp = carrier_kp_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
   wire [LOOP_SHIFT_W-1:0] p6_carrier_ki = carrier_ki_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
   wire [LOOP_SHIFT_W-1:0] p6_carrier_kf = carrier_kf_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
-  wire [LOOP_SHIFT_W-1:0] p6_bit_kp = bit_kp_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
+  assign p6_bit_kp = bit_kp_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
   wire [LOOP_SHIFT_W-1:0] p6_bit_ki = bit_ki_all[p6_index*LOOP_SHIFT_W+:LOOP_SHIFT_W];
 
   // The filter half of each loop belongs to P7.
@@ -803,6 +837,7 @@ module usher_demod #(
   reg [LOOP_SHIFT_W-1:0] p7_carrier_kp_reg;
   reg [LOOP_SHIFT_W-1:0] p7_carrier_ki_reg;
   reg [LOOP_SHIFT_W-1:0] p7_carrier_kf_reg;
+  // The proportional timing shift after the gear (bit_kp_gear)
   reg [LOOP_SHIFT_W-1:0] p7_bit_kp_reg;
   reg [LOOP_SHIFT_W-1:0] p7_bit_ki_reg;
   reg p7_mid_reg;
@@ -886,6 +921,8 @@ module usher_demod #(
   reg [NORM_W-1:0] p7_prev_norm_q_reg;
   reg [CL_AVG_W-1:0] p7_lock_average_reg;
   reg p7_carrier_lock_reg;
+  reg [TL_AVG_W-1:0] p7_timing_average_reg;
+  reg p7_timing_lock_reg;
 
   wire p7_bank_enable = p6_valid;
   wire p7_strobe_enable = p6_valid && p6_strobe;
@@ -940,7 +977,7 @@ module usher_demod #(
     p7_carrier_kp_reg   <= p6_carrier_kp;
     p7_carrier_ki_reg   <= p6_carrier_ki;
     p7_carrier_kf_reg   <= p6_carrier_kf;
-    p7_bit_kp_reg       <= p6_bit_kp;
+    p7_bit_kp_reg       <= p6_bit_kp_gear;
     p7_bit_ki_reg       <= p6_bit_ki;
   end
 
@@ -949,13 +986,15 @@ module usher_demod #(
   end
 
   always @(posedge p7_c_clk) begin
-    p7_agc_code_reg     <= p6_agc_code_write;
-    p7_agc_average_reg  <= p6_agc_average_write;
-    p7_prev_abs_i_reg   <= p6_prev_abs_i;
-    p7_prev_norm_i_reg  <= p6_prev_norm_i_write;
-    p7_prev_norm_q_reg  <= p6_prev_norm_q_write;
-    p7_lock_average_reg <= p6_lock_average_write;
-    p7_carrier_lock_reg <= p6_carrier_lock_write;
+    p7_agc_code_reg       <= p6_agc_code_write;
+    p7_agc_average_reg    <= p6_agc_average_write;
+    p7_prev_abs_i_reg     <= p6_prev_abs_i;
+    p7_prev_norm_i_reg    <= p6_prev_norm_i_write;
+    p7_prev_norm_q_reg    <= p6_prev_norm_q_write;
+    p7_lock_average_reg   <= p6_lock_average_write;
+    p7_carrier_lock_reg   <= p6_carrier_lock_write;
+    p7_timing_average_reg <= p6_timing_average_write;
+    p7_timing_lock_reg    <= p6_timing_lock_write;
   end
 
   assign a_write_enable = p7_valid;
@@ -974,7 +1013,9 @@ module usher_demod #(
     p7_prev_norm_i_reg,
     p7_prev_norm_q_reg,
     p7_lock_average_reg,
-    p7_carrier_lock_reg
+    p7_carrier_lock_reg,
+    p7_timing_average_reg,
+    p7_timing_lock_reg
   };
 
   // ---------------------------------------------------------------------------------
