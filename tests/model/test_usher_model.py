@@ -266,6 +266,70 @@ def _():
     assert model.fits_signed(2047 - 0, model.TED_W) and model.fits_signed(0 - 2047, model.TED_W)
 
 
+@check("timing lock detector (5.9): constants, initial values, split on the sign bits of norm_i and prev_norm_i")
+def _():
+    assert (model.TL_AVG_W, model.TL_FULL, model.TL_AVG_SHIFT) == (10, 1023, 5)
+    assert (model.TL_ON, model.TL_OFF, model.TL_INIT) == (128, 256, 512)
+    for word in (3355, 26844, 214748):
+        context = model.initial_context(word)
+        assert (context["timing_average"], context["timing_lock"]) == (512, 0)
+    # From TL_INIT: a split bit adds (1023 - 512) >>> 5 = 15, an unsplit one (0 - 512) >>> 5 = -16.
+    # A zero sum has sign bit 0, as a positive one.
+    for norm_i, prev_norm_i, split in ((5, -3, 1), (-5, 3, 1), (-5, -3, 0), (5, 3, 0), (0, -1, 1), (-1, 0, 1),
+                                       (0, 1, 0), (0, 0, 0), (-2047, -1, 0), (2047, -2047, 1), (1, 2047, 0)):
+        expected = (527, 0) if split else (496, 0)
+        assert model.timing_lock_detector(norm_i, prev_norm_i, 512, 0) == expected, (norm_i, prev_norm_i)
+        assert model.timing_lock_detector(norm_i, prev_norm_i, 512, 1) == expected, (norm_i, prev_norm_i)
+
+
+@check("timing lock detector (5.9): the step rounds towards minus infinity, the average reaches 0, never exceeds TL_FULL")
+def _():
+    assert model.timing_lock_detector(7, 7, 1, 1) == (0, 1)          # 1 + (-1 >>> 5) = 1 - 1
+    assert model.timing_lock_detector(7, 7, 0, 1) == (0, 1)          # stays at 0
+    assert model.timing_lock_detector(7, 7, 33, 0) == (31, 1)        # -33 >>> 5 = -2
+    assert model.timing_lock_detector(7, 7, 1023, 1) == (991, 0)     # -1023 >>> 5 = -32
+    assert model.timing_lock_detector(7, -7, 1023, 0) == (1023, 0)   # 0 >>> 5 = 0: stays at TL_FULL
+    assert model.timing_lock_detector(7, -7, 991, 0) == (992, 0)     # 32 >>> 5 = 1
+    assert model.timing_lock_detector(7, -7, 992, 0) == (992, 0)     # 31 >>> 5 = 0: split bits end at 992
+    for average in range(1 << model.TL_AVG_W):
+        unsplit = model.timing_lock_detector(3, 3, average, 0)[0]
+        split = model.timing_lock_detector(3, -3, average, 0)[0]
+        # The step of an unsplit bit is floor(-a / 32) = -ceil(a / 32), of a split one floor((1023 - a) / 32).
+        assert unsplit == average - (average + 31) // 32 and split == average + (1023 - average) // 32, average
+        assert 0 <= unsplit <= average and average <= split <= 1023, average
+        assert unsplit < average or average == 0, average
+    # A run of unsplit bits from TL_INIT (a - ceil(a / 32) per bit): below TL_ON, so locked,
+    # at the 42nd bit (bits 39 to 42: 138, 133, 128 = TL_ON, 124), at 0 from the 107th on.
+    average, lock, runs = 512, 0, []
+    for bit in range(1, 200):
+        average, lock = model.timing_lock_detector(100, 100, average, lock)
+        runs.append((bit, average, lock))
+    assert [record[1:] for record in runs[38:42]] == [(138, 0), (133, 0), (128, 0), (124, 1)], runs[38:42]
+    assert [bit for bit, _, lock in runs if lock][0] == 42 and all(lock for _, _, lock in runs[41:])
+    assert [bit for bit, value, _ in runs if value == 0][0] == 107 and all(v == 0 for _, v, _ in runs[106:])
+
+
+@check("timing lock detector (5.9): TL_ON to lock, TL_OFF to stay locked, unchanged between them")
+def _():
+    # Unsplit from 132 and 133: 127 and 128 (-132 >>> 5 = -133 >>> 5 = -5).
+    assert model.timing_lock_detector(7, 7, 132, 0) == (127, 1)      # below TL_ON: locks
+    assert model.timing_lock_detector(7, 7, 133, 0) == (128, 0)      # at TL_ON: stays unlocked
+    assert model.timing_lock_detector(7, 7, 133, 1) == (128, 1)      # between: stays locked
+    # Split from 231 and 232: 255 and 256 (792 >>> 5 = 791 >>> 5 = 24).
+    assert model.timing_lock_detector(7, -7, 231, 1) == (255, 1)     # below TL_OFF: stays locked
+    assert model.timing_lock_detector(7, -7, 232, 1) == (256, 0)     # at TL_OFF: unlocks
+    assert model.timing_lock_detector(7, -7, 231, 0) == (255, 0)     # between: stays unlocked
+    assert model.timing_lock_detector(7, 7, 300, 1) == (290, 0)      # above TL_OFF, falling: unlocked
+    assert model.timing_lock_detector(7, -7, 100, 0) == (128, 0)     # 923 >>> 5 = 28: rising to TL_ON, unlocked
+    assert model.timing_lock_detector(7, -7, 100, 1) == (128, 1)
+
+
+@check("timing gear (5.9): bit_kp while locked, bit_kp - 1 while unlocked, bit_kp = 0 has no wider gear")
+def _():
+    assert [model.bit_kp_gear(kp, 1) for kp in (0, 1, 3, 4, 31)] == [0, 1, 3, 4, 31]
+    assert [model.bit_kp_gear(kp, 0) for kp in (0, 1, 3, 4, 31)] == [0, 0, 2, 3, 30]
+
+
 def fletcher_words(words, length, state):
     """The model's Fletcher step over one frame's data and checksum words; returns the state."""
     for index, word in enumerate(words):
@@ -1192,8 +1256,9 @@ def deepest_retard_case(bit_rate, bit_kp=0, bit_ki=13, tail=7000, tail_input="al
 def _():
     total_retards = 0
     # Gated carriers from a restart: large negative timing errors at 8 and 64 kbit/s,
-    # bit_kp 0 to 2; chunks cut inside the lengthened second halves.
-    for samples_per_bit, bit_kp, seed in ((78.125, 0, 1), (78.125, 1, 2), (625, 0, 3), (156.25, 2, 4)):
+    # proportional shifts 0 to 2 in the wide gear of the unlocked timing (bit_kp 0, 1, 0, 3);
+    # chunks cut inside the lengthened second halves.
+    for samples_per_bit, bit_kp, seed in ((78.125, 0, 1), (78.125, 1, 2), (625, 0, 3), (156.25, 3, 4)):
         samples = gated_carrier(120, samples_per_bit, 1500, seed)
         settings = dict(settings_for(samples_per_bit, frame_len=2), bit_kp=bit_kp)
         slow = model.run_channel(samples, settings, fast=False, trace=True)
@@ -1390,6 +1455,95 @@ def _():
         slowest = model.bit_rate_min(phase_w) - (model.rate_limit(phase_w) >> model.RATE_FRAC)
         reach = -(-((1 << phase_w) - (1 << (phase_w - 12))) // slowest)
         assert reach <= -(-(1 << phase_w) // slowest) <= 8191, phase_w
+
+
+# ---------------------------------------------------------------- timing lock detector and gear in a channel (5.9)
+GEAR_WORD = 214748          # 64 kbit/s
+GEAR_MID_PHASE = 40 * GEAR_WORD   # bit_phase_advanced of the mid 40 samples after a boundary at phase 0
+
+
+def gear_case(bit_kp, first="boundary", samples=60, **fields):
+    """A directed 64 kbit/s channel on zero samples (every mix product rounds to 0), AGC code
+    39 (shift 4, mantissa 8: norm = dump) and acc_i = 100, so the first strobe's norm_i is
+    100. first "boundary": sample 0 is a boundary (bit_phase 2^24 - W, flag set) and the mid
+    40 samples later sees norm_i = 0 against prev_abs_i = 100, a timing error of -100;
+    "mid": sample 0 is a mid (bit_phase 2^23 - W, flag clear) with a timing error of +100
+    against prev_abs_i = 0. Both paths run; returns the fast one."""
+    settings = dict(settings_for(78.125, frame_len=2), bit_kp=bit_kp)
+    assert settings["bit_rate"] == GEAR_WORD
+    phase = FULL_TURN - GEAR_WORD if first == "boundary" else HALF_TURN - GEAR_WORD
+    context = dict(bit_phase=phase, bit_second_half=int(first == "boundary"), bit_rate_adjust=0, acc_i=100, acc_q=0,
+                   agc_code=39, agc_average=940 << 6, prev_abs_i=0, prev_norm_i=5, prev_norm_q=0)
+    context.update(fields)
+    return compare_paths(np.zeros(samples, dtype=np.int64), settings, [1, 2, 40, 41], **context)
+
+
+def gear_records(channel):
+    trace = channel.trace
+    return [(trace["index"][k], trace["mid"][k], trace["bit_phase"][k], trace["timing_average"][k],
+             trace["timing_lock"][k]) for k in range(len(trace["index"]))]
+
+
+@check("timing gear in a channel: the boundary that changes timing_lock sets the gear of the next mid, both ways")
+def _():
+    # Timing error -100 at the mid: (-100 <<< 12) >>> 4 = -25600 (bit_kp 4), >>> 3 = -51200
+    # (the wide gear), >>> 1 = -204800, >>> 0 = -409600.
+    cases = [  # (bit_kp, timing_average, timing_lock, prev_norm_i) -> boundary's detector values, mid phase step
+        ((4, 132, 0, 5), (127, 1, -25600)),      # unsplit, below TL_ON: locks, the next mid is narrow
+        ((4, 133, 0, 5), (128, 0, -51200)),      # at TL_ON: stays unlocked, wide
+        ((4, 232, 1, -5), (256, 0, -51200)),     # split, at TL_OFF: unlocks, the next mid is wide
+        ((4, 231, 1, -5), (255, 1, -25600)),     # below TL_OFF: stays locked, narrow
+        ((1, 132, 0, 5), (127, 1, -204800)),     # bit_kp 1 locked; the mid retards below the half turn
+        ((1, 133, 0, 5), (128, 0, -409600)),     # bit_kp 1 unlocked: gear 0
+        ((0, 133, 0, 5), (128, 0, -409600)),     # bit_kp 0 has no wider gear
+        ((0, 132, 0, 5), (127, 1, -409600)),
+    ]
+    for (bit_kp, average, lock, prev_norm_i), (average_next, lock_next, step) in cases:
+        channel = gear_case(bit_kp, timing_average=average, timing_lock=lock, prev_norm_i=prev_norm_i)
+        assert gear_records(channel) == [(0, 0, 0, average_next, lock_next),
+                                         (40, 1, GEAR_MID_PHASE + step, average_next, lock_next)], (
+            bit_kp, average, lock, gear_records(channel))
+
+
+@check("timing gear in a channel: a mid uses the timing_lock read with partition C and leaves the detector unchanged")
+def _():
+    # Timing error +100 at a mid with bit_phase_advanced = 2^23: +51200 in the wide gear,
+    # +25600 in the narrow one, whatever the average (updated only on a boundary).
+    for average, lock, step in ((0, 0, 51200), (1023, 0, 51200), (1023, 1, 25600), (0, 1, 25600), (512, 0, 51200)):
+        channel = gear_case(4, first="mid", samples=3, timing_average=average, timing_lock=lock)
+        assert gear_records(channel) == [(0, 1, HALF_TURN + step, average, lock)], (average, lock)
+    # From a restart (TL_INIT, unlocked): the first mid, sample 39, takes the wide gear.
+    channel = compare_paths(np.zeros(60, dtype=np.int64), settings_for(78.125, frame_len=2), [39, 40],
+                            acc_i=100, agc_code=39)
+    assert gear_records(channel) == [(39, 1, GEAR_MID_PHASE + 51200, 512, 0)], gear_records(channel)
+
+
+@check("timing lock detector on a link: locks after pull-in from half a bit, unlocks on noise, relocks; paths agree")
+def _():
+    rng = np.random.default_rng(41)
+    line = [int(b) for b in rng.integers(0, 2, 700)]
+    signal = bpsk(line, 78.125, 600, offset_hz=-150.0, phase=0.7, timing=0.5, sigma=200.0, seed=42)
+    noise = bpsk(line, 78.125, 0, sigma=200.0, seed=43)
+    gap = (np.arange(len(signal)) >= 300 * 78.125) & (np.arange(len(signal)) < 420 * 78.125)
+    samples = np.where(gap, noise, signal)
+    channel = compare_paths(samples, settings_for(78.125), [5000, 23437, 23438, 33000])
+    trace = channel.trace
+    mids, norm_i = trace["mid"], trace["norm_i"]
+    average, lock = trace["timing_average"], trace["timing_lock"]
+    # Values after the update: a mid passes both on; a boundary's split compares its norm_i
+    # with the mid's before it (the bit's first half).
+    for k in range(1, len(mids)):
+        if mids[k]:
+            assert (average[k], lock[k]) == (average[k - 1], lock[k - 1]), k
+        else:
+            assert mids[k - 1] == 1
+            level = 1023 if (norm_i[k] < 0) != (norm_i[k - 1] < 0) else 0
+            assert average[k] == average[k - 1] + (level - average[k - 1]) // 32, k
+            assert lock[k] == int(average[k] < (256 if lock[k - 1] else 128)), k
+        assert 0 <= average[k] <= 1023
+    changes = [(trace["index"][k], lock[k]) for k in range(1, len(lock)) if lock[k] != lock[k - 1]]
+    assert [value for _, value in changes] == [1, 0, 1], changes
+    assert changes[0][0] < 300 * 78.125 < changes[1][0] < 420 * 78.125 < changes[2][0], changes
 
 
 @check("acquisition on clean BPSK at 1, 8 and 64 kbit/s with +-200 Hz, both polarities")

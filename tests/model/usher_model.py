@@ -40,6 +40,12 @@ CL_AVG_W = NORM_W + CL_AVG_FRAC
 CL_AVG_SHIFT = 4
 CL_ON = 384
 CL_OFF = 128
+TL_AVG_W = 10
+TL_FULL = (1 << TL_AVG_W) - 1
+TL_AVG_SHIFT = 5
+TL_ON = 128
+TL_OFF = 256
+TL_INIT = 512
 FLL_W = 24
 PD_W = 23
 FREQ_FRAC = 8
@@ -381,6 +387,25 @@ def bit_decision(bit_sum):
     return 1 if bit_sum >= 0 else 0
 
 
+# ---------------------------------------------------------------- 5.9 timing lock detector and gear
+def timing_lock_detector(norm_i, prev_norm_i, timing_average, timing_lock):
+    """(timing_average_next, timing_lock_next) on a boundary: average of the bits whose two
+    half-bit gates differ in sign (split, from the sign bits of norm_i and prev_norm_i, the
+    first half of the bit), TL_FULL for a split bit and 0 otherwise, against TL_ON (to lock)
+    and TL_OFF (to stay locked). The flooring step keeps the average in 0 .. TL_FULL."""
+    split = (norm_i < 0) != (prev_norm_i < 0)
+    split_level = TL_FULL if split else 0
+    average = timing_average + ((split_level - timing_average) >> TL_AVG_SHIFT)
+    threshold = TL_OFF if timing_lock else TL_ON
+    return average, int(average < threshold)
+
+
+def bit_kp_gear(bit_kp, timing_lock):
+    """Proportional shift of the timing loop at mid: bit_kp while the timing is locked, one
+    less (twice the step, never below 0) while it is unlocked."""
+    return bit_kp if timing_lock else max(bit_kp - 1, 0)
+
+
 # ---------------------------------------------------------------- 6 frame synchronization
 def frame_bits(frame_len):
     """L = 16 (N + 4) line bits per frame."""
@@ -554,7 +579,7 @@ SETTING_FIELDS = ("bit_rate", "carrier_kp", "carrier_ki", "carrier_kf", "bit_kp"
                   "frame_len")
 TRACE_FIELDS = ("index", "mid", "carrier_freq", "carrier_phase", "agc_code", "agc_average", "bit_phase",
                 "bit_rate_adjust", "phase_error", "timing_error", "norm_i", "norm_q", "fll_error",
-                "lock_average", "carrier_lock")
+                "lock_average", "carrier_lock", "timing_average", "timing_lock")
 
 
 def initial_context(bit_rate_word, smp_w=12, phase_w=24):
@@ -563,6 +588,7 @@ def initial_context(bit_rate_word, smp_w=12, phase_w=24):
                 acc_i=0, acc_q=0, first_half_i=0,
                 agc_code=agc_initial(bit_rate_word, smp_w, phase_w), agc_average=AGC_AVG_INIT << AGC_AVG_FRAC,
                 prev_abs_i=0, prev_norm_i=0, prev_norm_q=0, lock_average=0, carrier_lock=0,
+                timing_average=TL_INIT, timing_lock=0,
                 fs_state=FS_SCAN, shift_reg=0, polarity=0, bit_count=0, miss_count=0,
                 sum1=0, sum2=0, check_match=0, sync_seen=0, suspect_count=0)
 
@@ -656,15 +682,18 @@ class ChannelModel:
                                                   ctx["agc_code"], ctx["agc_average"], ctx["bit_phase"],
                                                   ctx["bit_rate_adjust"], phase_error,
                                                   timing_error if mid else 0, norm_i, norm_q, fll_error,
-                                                  ctx["lock_average"], ctx["carrier_lock"])):
+                                                  ctx["lock_average"], ctx["carrier_lock"],
+                                                  ctx["timing_average"], ctx["timing_lock"])):
                 self.trace[name].append(value)
 
     def _loops(self, dump, mid, boundary, carrier_adv, bit_adv, second_half_adv, index):
         """P5 .. P7 of one sample, in the specification's order: normalize with the current
-        code; detectors on the normalized sums; AGC level, lock detector and the previous
-        window (partition C, strobe only); loop filters, whose frequency aid is gated by the
-        carrier_lock read with partition C, not by this sample's update. bit_second_half is
-        written with partition A on every sample (bit_second_half_advanced)."""
+        code; detectors on the normalized sums; AGC level, lock detectors and the previous
+        window (partition C, strobe only; the timing lock detector on a boundary only, with
+        the previous window before this sample's); loop filters, whose frequency aid is gated
+        by the carrier_lock and whose timing gear (bit_kp_gear) by the timing_lock read with
+        partition C, not by this sample's update. bit_second_half is written with partition A
+        on every sample (bit_second_half_advanced)."""
         ctx, prm, cfg = self.context, self.params, self.settings
         strobe = mid or boundary
         norm_i, norm_q = agc_normalize(dump["dump_i"], dump["dump_q"], ctx["agc_code"])
@@ -676,8 +705,8 @@ class ChannelModel:
                                                     cfg["carrier_kp"], cfg["carrier_ki"], cfg["carrier_kf"],
                                                     carrier_adv, ctx["carrier_freq"], prm["phase_w"])
         bit_phase, bit_rate_adjust, prev_abs_i = bit_sync_filter(
-            timing_error, abs_i, ctx["prev_abs_i"], mid, boundary, cfg["bit_kp"], cfg["bit_ki"], bit_adv,
-            ctx["bit_rate_adjust"], prm["phase_w"])
+            timing_error, abs_i, ctx["prev_abs_i"], mid, boundary, bit_kp_gear(cfg["bit_kp"], ctx["timing_lock"]),
+            cfg["bit_ki"], bit_adv, ctx["bit_rate_adjust"], prm["phase_w"])
         ctx.update(carrier_phase=carrier_phase, carrier_freq=carrier_freq, bit_phase=bit_phase,
                    bit_rate_adjust=bit_rate_adjust, bit_second_half=second_half_adv, acc_i=dump["acc_i_next"],
                    acc_q=dump["acc_q_next"], first_half_i=dump["first_half_i_next"])
@@ -686,8 +715,12 @@ class ChannelModel:
                                               carrier_lock, prm["smp_w"])
             lock_average, carrier_lock_next = carrier_lock_detector(norm_i, norm_q, ctx["lock_average"],
                                                                     carrier_lock)
+            timing_average, timing_lock_next = (timing_lock_detector(norm_i, ctx["prev_norm_i"],
+                                                                     ctx["timing_average"], ctx["timing_lock"])
+                                                if boundary else (ctx["timing_average"], ctx["timing_lock"]))
             ctx.update(agc_code=agc_code, agc_average=agc_average, prev_abs_i=prev_abs_i, prev_norm_i=norm_i,
-                       prev_norm_q=norm_q, lock_average=lock_average, carrier_lock=carrier_lock_next)
+                       prev_norm_q=norm_q, lock_average=lock_average, carrier_lock=carrier_lock_next,
+                       timing_average=timing_average, timing_lock=timing_lock_next)
             self._record(index, mid, phase_error, timing_error, norm_i, norm_q, fll_error)
         if boundary:
             self._bit_and_frame(bit_decision(dump["bit_sum"]), index)
