@@ -1,8 +1,9 @@
 # Datapath unit tests: usher_dco, usher_mixer, usher_bit_nco, usher_integrator, usher_agc,
-# usher_fll, usher_carrier_lock, usher_costas_loop and usher_bit_sync. Vectors come from the receiver model (and, for the
-# DCO table, from floating point) on the named seeds of tests/cases/dp_seeds.txt; each
-# testbench runs in Verilator (random initial state, assertions on) and in Icarus, and
-# in Verilator once more per parameter variant.
+# usher_fll, usher_carrier_lock, usher_costas_loop, usher_bit_sync and usher_timing_lock.
+# Vectors come from the receiver model (the DCO table also from floating point; the timing
+# lock detector and gear from the specification's equations, written out in its generator)
+# on the named seeds of tests/cases/dp_seeds.txt; each testbench runs in Verilator (random
+# initial state, assertions on) and in Icarus, and in Verilator once more per parameter variant.
 
 DP_BUILD := $(BUILD)/unit_dp
 DP_SOURCE := $(ROOT)/tests/unit
@@ -48,7 +49,7 @@ $(RESULTS)/unit_$(1)_icarus.status: $(DP_BUILD)/$(1)/default/tb_$(1).vvp $(DP_BU
 	@$(RUN_TEST) unit_$(1)_icarus $(VVP) -n $$< +vectors=$$(word 2,$$^)
 endef
 
-DP_UNITS := dco mixer bit_nco integrator agc fll carrier_lock costas_loop bit_sync
+DP_UNITS := dco mixer bit_nco integrator agc fll carrier_lock costas_loop bit_sync timing_lock
 $(foreach unit,$(DP_UNITS),$(eval $(call dp_verilator_test,$(unit),default,)))
 $(foreach unit,$(DP_UNITS),$(eval $(call dp_icarus_test,$(unit))))
 
