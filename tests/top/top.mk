@@ -116,3 +116,10 @@ TESTS += top_timing_pullin_1k
 $(RESULTS)/top_timing_pullin_1k.status: $(TOP_VERILATOR) $(TOP_BUILD)/timing_pullin_1k/expected.txt
 	@$(RUN_TEST) top_timing_pullin_1k $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/timing_pullin_1k/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,timing_pullin_1k)
+
+# LOCK time at 64 kbit/s from a line timing near half a bit, where the early-late detector's
+# null holds the narrow timing row: eight channels, each held to 256 bit periods plus three frames.
+TESTS += top_timing_pullin_64k
+$(RESULTS)/top_timing_pullin_64k.status: $(TOP_VERILATOR) $(TOP_BUILD)/timing_pullin_64k/expected.txt
+	@$(RUN_TEST) top_timing_pullin_64k $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/timing_pullin_64k/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,timing_pullin_64k)
