@@ -654,8 +654,8 @@ both gates lie inside one bit. That null is unstable, but near it the loop moves
 only as fast as its proportional gain and the noise push it: with the narrow 64 kbit/s
 row (K1 = 0.024, 5.10) a link that starts there can stay for hundreds of bit periods.
 The timing lock detector tells the two points apart, and while it reports the timing
-unlocked the proportional step is twice as large (one shift less): the wide gear pulls
-in, the narrow row tracks and sets the BER.
+unlocked the proportional step is four times as large (TL_GEAR_SHIFT = 2 shifts less):
+the wide gear pulls in, the narrow row tracks and sets the BER.
 
 On ``boundary``::
 
@@ -667,11 +667,11 @@ On ``boundary``::
 
 On ``mid`` and without a strobe both values pass unchanged. At mid::
 
-   bit_kp_gear          = timing_lock ? bit_kp : max(bit_kp - 1, 0)
+   bit_kp_gear          = timing_lock ? bit_kp : max(bit_kp - TL_GEAR_SHIFT, 0)
 
 with timing_lock as read with partition C (the update of a boundary acts from the next
 mid on). TL_AVG_W = 10, TL_AVG_SHIFT = 5 (about 32 bits), TL_ON = 128 (1/8), TL_OFF
-= 256 (1/4), TL_INIT = 512 (1/2); the average stays in 0 .. 1023 (a step of at most
+= 256 (1/4), TL_INIT = 512 (1/2), TL_GEAR_SHIFT = 2; the average stays in 0 .. 1023 (a step of at most
 1/32 of the distance to 0 or TL_FULL, rounded towards minus infinity, ends at 0 after
 a run of unsplit bits).
 
@@ -689,9 +689,10 @@ gear unless the average passes 1/4, and leaving it only widens the proportional 
 so a false unlock adds timing jitter for a few tens of bits.
 
 The integral shift keeps bit_ki in both gears, so the rate estimate carries over the
-gear change without a step; bit_kp = 0 has no wider gear. The wide gear doubles K1
-(5.10); every row stays inside the stable region with it (the largest is K1 = 0.1 at
-bit_kp = 2, against the bound 2 - K2/2).
+gear change without a step; bit_kp = 0 has no wider gear and bit_kp = 1 one shift
+wider. The wide gear multiplies K1 by four (5.10); every row stays inside the stable
+region with it (the largest is K1 = 0.2 at bit_kp = 1, the wide gear of the rows with
+bit_kp = 3, against the bound 2 - K2/2).
 
 5.10 Loop settings and stability
 --------------------------------

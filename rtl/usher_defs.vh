@@ -59,13 +59,15 @@ localparam CL_ON = 384;
 localparam CL_OFF = 128;
 
 // Timing lock detector: average of bits whose two half-bit gates differ in sign; below
-// TL_ON the timing locks, above TL_OFF it unlocks and the timing loop takes the wide gear
+// TL_ON the timing locks, above TL_OFF it unlocks and the timing loop takes the wide gear,
+// whose proportional shift is TL_GEAR_SHIFT less
 localparam TL_AVG_W = 10;
 localparam TL_FULL = (1 << TL_AVG_W) - 1;
 localparam TL_AVG_SHIFT = 5;
 localparam TL_ON = 128;
 localparam TL_OFF = 256;
 localparam TL_INIT = 512;
+localparam TL_GEAR_SHIFT = 2;
 
 // Frequency-locked-loop aid: cross-product discriminator width
 localparam FLL_W = 24;

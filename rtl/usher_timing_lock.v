@@ -1,7 +1,7 @@
 // Timing lock detector (P6) and timing gear (P6, into the P7 register): an average of the
 // bits whose two half-bit gates differ in sign, against two thresholds. Half a bit off the
 // bit edge every transition splits a bit, at the edge only noise does; while the timing is
-// unlocked the proportional step of the early-late loop is one shift wider.
+// unlocked the proportional step of the early-late loop is TL_GEAR_SHIFT shifts wider.
 module usher_timing_lock (
     norm_i,
     prev_norm_i,
@@ -38,7 +38,7 @@ module usher_timing_lock (
   localparam signed [AVERAGE_CALC_W-1:0] THRESHOLD_ON = TL_ON;
   localparam signed [AVERAGE_CALC_W-1:0] THRESHOLD_OFF = TL_OFF;
   localparam [LOOP_SHIFT_W-1:0] SHIFT_NARROWEST = 0;
-  localparam [LOOP_SHIFT_W-1:0] SHIFT_ONE = 1;
+  localparam [LOOP_SHIFT_W-1:0] GEAR_SHIFT = TL_GEAR_SHIFT;
 
   // At a boundary prev_norm_i is the first half of the bit and norm_i the second, so
   // opposite signs mean that a line bit edge lies between the two gates
@@ -61,9 +61,10 @@ module usher_timing_lock (
   assign timing_average_next = average_updated[TL_AVG_W-1:0];
   assign timing_lock_next = (average_updated < threshold);
 
-  // Unlocked, one shift less doubles the proportional step; a shift of 0 has no wider gear
-  wire [LOOP_SHIFT_W-1:0] bit_kp_wide = (gear_bit_kp == SHIFT_NARROWEST) ? SHIFT_NARROWEST :
-      gear_bit_kp - SHIFT_ONE;
+  // Unlocked, TL_GEAR_SHIFT shifts less make the proportional step four times as large,
+  // down to a shift of 0, which has no wider gear
+  wire [LOOP_SHIFT_W-1:0] bit_kp_wide = (gear_bit_kp < GEAR_SHIFT) ? SHIFT_NARROWEST :
+      gear_bit_kp - GEAR_SHIFT;
 
   assign bit_kp_gear = gear_timing_lock ? gear_bit_kp : bit_kp_wide;
 
