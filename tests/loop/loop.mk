@@ -50,14 +50,17 @@ $(foreach name,$(LOOP_NAMES),$(eval $(call LOOP_TEST,$(name))))
 # from their scenarios, so the check also depends on those and on the transmitter) and on
 # links with the sync word copied into the payload; the recovery after a true LOCK that the
 # rule ends on a poor line, when the payload carries the sync word at a fixed place; and LOCK
-# within 256 bit periods plus three frames at 1 kbit/s on 800 framed links whose timing starts
-# 0.5 to 0.6 bit from the bit edge (frames from the transmitter's formatter).
-MODEL_LOOP_NAMES := acquisition_1k agc_steps ber false_lock copy_true_lock lock_1k
+# within 256 bit periods plus three frames on framed links whose timing starts where it pulls
+# in slowest: 800 at 1 kbit/s, 0.5 to 0.6 bit from the bit edge, and 4,000 at 64 kbit/s,
+# within 0.05 bit of half a bit, the early-late detector's null (frames from the
+# transmitter's formatter).
+MODEL_LOOP_NAMES := acquisition_1k agc_steps ber false_lock copy_true_lock lock_1k lock_64k
 MODEL_LOOP_SOURCES := $(addprefix $(ROOT)/tests/model/,usher_model.py loop_study.py)
 MODEL_LOOP_INPUTS_false_lock := $(addprefix $(ROOT)/tests/model/,usher_tx.py usher_stim.py) \
 	$(addprefix $(ROOT)/tests/cases/,top_acceptance.json usecase_ber_64k.json)
 MODEL_LOOP_INPUTS_copy_true_lock := $(ROOT)/tests/model/usher_tx.py
 MODEL_LOOP_INPUTS_lock_1k := $(ROOT)/tests/model/usher_tx.py
+MODEL_LOOP_INPUTS_lock_64k := $(ROOT)/tests/model/usher_tx.py
 
 define MODEL_LOOP_TEST
 TESTS += model_loop_$(1)

@@ -1,9 +1,9 @@
 # Loop settings study and model loop checks on NumPy BPSK links with the receiver model: the
 # loop settings table (specification, Loop settings and stability) and the false-alignment rule
 # of frame sync. MODE: study, acquisition_1k, acquisition (at --rate), agc_steps, ber, level_sweep,
-# false_lock, copy_true_lock, lock_1k; --row and --set run an alternative table row or model
-# constant, never the specification's figures. Prints FIGURE lines, then PASS or FAIL; exits
-# non-zero on FAIL.
+# false_lock, copy_true_lock, lock_1k, lock_64k; --row and --set run an alternative table row or
+# model constant, never the specification's figures. Prints FIGURE lines, then PASS or FAIL;
+# exits non-zero on FAIL.
 import argparse
 import json
 import math
@@ -206,6 +206,7 @@ def run_link(job):
                 agc_steps=int(np.count_nonzero(np.diff(code[after]))),
                 agc_bits_after=float(periods[-1] - ACQUISITION_BUDGET_BITS),
                 lock_drops=int(np.count_nonzero(np.diff(lock[after]) < 0)),
+                timing_lock_drops=int(np.count_nonzero(np.diff(trace["timing_lock"][after]) < 0)),
                 freq_rms_hz=float(np.std(freq_err[after])) if after.any() else float("nan"),
                 freq_peak_hz=float(np.nanmax(np.abs(trailing(freq_err, strobes)[after]))) if after.any()
                 else float("nan"),
@@ -343,7 +344,8 @@ def mode_agc_steps(pool, args, report):
 
 
 def mode_ber(pool, args, report):
-    """BER at 64 kbit/s, 6, 7 and 8 dB, 8 links of 20,000 bits (+-200 Hz), against theory."""
+    """BER at 64 kbit/s, 6, 7 and 8 dB, 8 links of 20,000 bits (+-200 Hz), against theory; also
+    how often the carrier and the timing lock detectors leave lock after the budget."""
     seeds = range(2) if args.quick else range(4)
     n_bits = 5000 if args.quick else 20000
     for ebn0_db in (6.0, 7.0, 8.0):
@@ -356,7 +358,8 @@ def mode_ber(pool, args, report):
                           theory="%.3g" % theory_ber(ebn0_db), loss_db=fmt(loss, 2),
                           phase_rms_deg=fmt(float(np.mean([r["phase_rms_deg"] for r in runs])), 1),
                           timing_rms_bits=fmt(float(np.mean([r["timing_rms"] for r in runs])), 3),
-                          carrier_lock_drops=sum(r["lock_drops"] for r in runs), limit_db=fmt(BER_LIMIT_DB, 1),
+                          carrier_lock_drops=sum(r["lock_drops"] for r in runs),
+                          timing_lock_drops=sum(r["timing_lock_drops"] for r in runs), limit_db=fmt(BER_LIMIT_DB, 1),
                           goal_db=fmt(BER_GOAL_DB, 1)))
         if errors == 0 or not abs(loss) <= BER_LIMIT_DB:
             report.fail("%.0f dB: BER %.3g against %.3g in theory, %s dB from it, beyond %.1f dB"
@@ -1004,37 +1007,48 @@ def mode_copy_true_lock(pool, args, report):
         report.fail("no exit by the false-alignment rule from a true boundary with the copy: nothing checked")
 
 
-# ---------------------------------------------------------------- LOCK time at 1 kbit/s
+# ---------------------------------------------------------------- LOCK time from a slow timing pull-in
 # Requirements, use case 2: LOCK within 256 bit periods plus three frames of enable, under the
-# use case 1 conditions. Framed 1 kbit/s links whose timing starts 0.5 to 0.6 bit from the bit
-# edge, where the timing loop's pull-in takes longest (specification, Bit synchronizer).
-LOCK_SEED = ("lock-1k-timing-pullin", 251000)
-LOCK_RATE = 1000
-LOCK_LINKS = 800
+# use case 1 conditions. Framed links whose timing starts where the timing loop's pull-in
+# takes longest (specification, Bit synchronizer; Timing lock detector and gear): 1 kbit/s
+# with the timing phase 0.5 to 0.6 bit from the bit edge, and 64 kbit/s, whose narrow timing
+# row pulls in slowest, within 0.05 bit of half a bit, where the strobe starts at the
+# early-late detector's null. Each check has its own seed; N, lead bits, offset, amplitude
+# and timing phase are drawn per link, then the frames' payloads.
+LOCK_CHECKS = {
+    "lock_1k": dict(seed=("lock-1k-timing-pullin", 251000), rate=1000, links=800, quick_links=40,
+                    timing_phase=(0.5, 0.6),
+                    # A 68 LSB gives sigma 604 LSB at 12 dB, so the ADC clips beyond 3.3 sigma only.
+                    amplitude_lsb=(20.0, 68.0)),
+    "lock_64k": dict(seed=("lock-64k-timing-null", 264000), rate=64000, links=4000, quick_links=200,
+                     timing_phase=(0.45, 0.55),
+                     # A 600 LSB gives sigma 666 LSB at 12 dB: the ADC clips beyond 2.2 sigma.
+                     amplitude_lsb=(150.0, 600.0)),
+}
 LOCK_SYNC = 0x1ACFFC1D
 LOCK_WORDS = (1, 4)                   # N uniform in 1 .. 4
 LOCK_LEAD_BITS = 300                  # random lead bits, uniform in 0 .. 300
-LOCK_TIMING_PHASE = (0.5, 0.6)        # bit, uniform
-LOCK_AMPLITUDE_LSB = (20.0, 68.0)     # carrier amplitude, uniform; the noise follows from 12 dB
 LOCK_RUN_BUDGETS = 2.0                # a link runs until its LOCK or for twice its budget
 LOCK_CHUNK_BITS = 16                  # samples made and run per step, so that a link stops at LOCK
 
 
-def lock_link(link_number):
-    """One framed 1 kbit/s link of the LOCK check: (Link, frame words, lead bits, offset, budget)."""
-    rng = np.random.default_rng(np.random.SeedSequence(LOCK_SEED[1], spawn_key=(link_number,)))
+def lock_link(check, link_number):
+    """One framed link of a LOCK check: (Link, frame words, lead bits, offset, budget). The
+    carrier amplitude is uniform in the check's range and the noise follows from 12 dB."""
+    spec = LOCK_CHECKS[check]
+    rng = np.random.default_rng(np.random.SeedSequence(spec["seed"][1], spawn_key=(link_number,)))
     n_words = int(rng.integers(LOCK_WORDS[0], LOCK_WORDS[1] + 1))
     lead = int(rng.integers(0, LOCK_LEAD_BITS + 1))
     offset_hz = float(rng.uniform(*OFFSETS_HZ))
-    amplitude = float(rng.uniform(*LOCK_AMPLITUDE_LSB))
-    timing_phase = float(rng.uniform(*LOCK_TIMING_PHASE))
-    samples_per_bit = SAMPLE_RATE / LOCK_RATE
-    # Eb/N0 = A^2 Ns / (4 sigma^2): A 68 LSB gives sigma 604 LSB, so the ADC clips beyond 3.3 sigma only.
+    amplitude = float(rng.uniform(*spec["amplitude_lsb"]))
+    timing_phase = float(rng.uniform(*spec["timing_phase"]))
+    samples_per_bit = SAMPLE_RATE / spec["rate"]
+    # Eb/N0 = A^2 Ns / (4 sigma^2)
     sigma = amplitude * math.sqrt(samples_per_bit / (4.0 * 10.0 ** (EBN0_DB / 10.0)))
     budget = ACQUISITION_BUDGET_BITS + ACQUISITION_FRAMES * model.frame_bits(n_words)
     run_bits = int(math.ceil(LOCK_RUN_BUDGETS * budget))
-    link = Link(LOCK_RATE, offset_hz, run_bits, np.random.SeedSequence(LOCK_SEED[1], spawn_key=(link_number, 1)),
-                sigma=sigma)
+    link = Link(spec["rate"], offset_hz, run_bits,
+                np.random.SeedSequence(spec["seed"][1], spawn_key=(link_number, 1)), sigma=sigma)
     link.timing_phase = timing_phase
     pieces = [rng.integers(0, 2, lead).astype(np.int64)]
     total = lead
@@ -1048,10 +1062,11 @@ def lock_link(link_number):
 
 def run_lock_link(job):
     """LOCK time of one link (bit periods from enable; None: not within its run)."""
-    link_number, constants = job
+    check, link_number, constants = job
     apply_constants(constants)
-    link, n_words, lead, offset_hz, budget = lock_link(link_number)
-    settings = channel_settings(LOCK_RATE, SHIFTS[LOCK_RATE], LOCK_SYNC, n_words)
+    link, n_words, lead, offset_hz, budget = lock_link(check, link_number)
+    rate = LOCK_CHECKS[check]["rate"]
+    settings = channel_settings(rate, SHIFTS[rate], LOCK_SYNC, n_words)
     channel = model.ChannelModel(settings)
     lock_bits = None
     for start, samples in link.chunks(int(LOCK_CHUNK_BITS * link.samples_per_bit)):
@@ -1066,15 +1081,17 @@ def run_lock_link(job):
                 run_bits=link.n_samples / link.samples_per_bit)
 
 
-def mode_lock_1k(pool, args, report):
-    """LOCK within 256 bit periods plus three frames of enable at 1 kbit/s, on LOCK_LINKS
-    framed links with the timing phase in 0.5 .. 0.6 bit, +-200 Hz, 12 dB."""
-    links = 40 if args.quick else LOCK_LINKS
-    results = pool.map(run_lock_link, [(number, CONSTANTS) for number in range(links)], chunksize=4)
+def lock_check(pool, args, report, check):
+    """LOCK within 256 bit periods plus three frames of enable on the check's framed links,
+    +-200 Hz, 12 dB: every link, none missing."""
+    spec = LOCK_CHECKS[check]
+    name = "model_" + check
+    links = spec["quick_links"] if args.quick else spec["links"]
+    results = pool.map(run_lock_link, [(check, number, CONSTANTS) for number in range(links)], chunksize=4)
     misses = []
     for r in results:
         # One line per link in the report file; only the misses are printed.
-        line = figure_line("model_lock_1k_link", link=r["link"], frame_words=r["frame_words"],
+        line = figure_line(name + "_link", link=r["link"], frame_words=r["frame_words"],
                            lead_bits=r["lead_bits"], offset_hz="%+.1f" % r["offset_hz"],
                            amplitude_lsb=fmt(r["amplitude"]), sigma_lsb=fmt(r["sigma"]),
                            timing_phase="%.3f" % r["timing_phase"], lock_bits=fmt(r["lock_bits"]),
@@ -1091,7 +1108,7 @@ def mode_lock_1k(pool, args, report):
     ratios = [(r["lock_bits"] / r["budget"] if r["lock_bits"] is not None else float("inf"), r) for r in results]
     worst_ratio, worst_link = max(ratios, key=lambda item: item[0])
     locked = [r["lock_bits"] for r in results if r["lock_bits"] is not None]
-    report.add(figure("model_lock_1k", seed=LOCK_SEED[0], rate=LOCK_RATE, links=len(results), misses=len(misses),
+    report.add(figure(name, seed=spec["seed"][0], rate=spec["rate"], links=len(results), misses=len(misses),
                       limit=0, worst_lock_bits=fmt(worst_link["lock_bits"]), worst_budget=worst_link["budget"],
                       worst_ratio="%.3f" % worst_ratio if worst_link["lock_bits"] is not None else "never",
                       worst_link=worst_link["link"],
@@ -1099,9 +1116,21 @@ def mode_lock_1k(pool, args, report):
                       median_ratio="%.3f" % float(np.median([ratio for ratio, _ in ratios]))))
 
 
+def mode_lock_1k(pool, args, report):
+    """1 kbit/s, 800 links with the timing phase in 0.5 .. 0.6 bit, amplitude 20 .. 68 LSB."""
+    lock_check(pool, args, report, "lock_1k")
+
+
+def mode_lock_64k(pool, args, report):
+    """64 kbit/s, 4,000 links with the timing phase in 0.45 .. 0.55 bit (the early-late
+    detector's null), amplitude 150 .. 600 LSB."""
+    lock_check(pool, args, report, "lock_64k")
+
+
 MODES = {"study": mode_study, "acquisition_1k": mode_acquisition_1k, "acquisition": mode_acquisition,
          "agc_steps": mode_agc_steps, "ber": mode_ber, "level_sweep": mode_level_sweep,
-         "false_lock": mode_false_lock, "copy_true_lock": mode_copy_true_lock, "lock_1k": mode_lock_1k}
+         "false_lock": mode_false_lock, "copy_true_lock": mode_copy_true_lock, "lock_1k": mode_lock_1k,
+         "lock_64k": mode_lock_64k}
 
 
 def main(argv):
