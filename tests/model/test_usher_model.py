@@ -324,10 +324,12 @@ def _():
     assert model.timing_lock_detector(7, -7, 100, 1) == (128, 1)
 
 
-@check("timing gear (5.9): bit_kp while locked, bit_kp - 1 while unlocked, bit_kp = 0 has no wider gear")
+@check("timing gear (5.9): bit_kp while locked, bit_kp - TL_GEAR_SHIFT while unlocked, never below 0")
 def _():
-    assert [model.bit_kp_gear(kp, 1) for kp in (0, 1, 3, 4, 31)] == [0, 1, 3, 4, 31]
-    assert [model.bit_kp_gear(kp, 0) for kp in (0, 1, 3, 4, 31)] == [0, 0, 2, 3, 30]
+    assert model.TL_GEAR_SHIFT == 2
+    # Unlocked: 0 -> 0 (no wider gear), 1 -> 0 (one shift wider), 2 -> 0, 3 -> 1, 4 -> 2, 31 -> 29.
+    assert [model.bit_kp_gear(kp, 1) for kp in (0, 1, 2, 3, 4, 31)] == [0, 1, 2, 3, 4, 31]
+    assert [model.bit_kp_gear(kp, 0) for kp in (0, 1, 2, 3, 4, 31)] == [0, 0, 0, 1, 2, 29]
 
 
 def fletcher_words(words, length, state):
@@ -1255,11 +1257,13 @@ def deepest_retard_case(bit_rate, bit_kp=0, bit_ki=13, tail=7000, tail_input="al
 @check("timing step at mid: fast and per-sample paths agree on links with retarding steps below the half turn")
 def _():
     total_retards = 0
-    # Gated carriers from a restart: large negative timing errors at 8 and 64 kbit/s,
-    # proportional shifts 0 to 2 in the wide gear of the unlocked timing (bit_kp 0, 1, 0, 3);
-    # chunks cut inside the lengthened second halves.
-    for samples_per_bit, bit_kp, seed in ((78.125, 0, 1), (78.125, 1, 2), (625, 0, 3), (156.25, 3, 4)):
-        samples = gated_carrier(120, samples_per_bit, 1500, seed)
+    # Gated carriers from a restart: large negative timing errors at 8 to 64 kbit/s; bit_kp
+    # 0, 1, 0, 4 give the shifts 0, 0, 0, 2 in the wide gear of the unlocked timing and 0, 1,
+    # 0, 4 once it locks (near bit 42 on these links). The narrow shift 4 retards less often,
+    # so that link runs 240 bits. Chunks cut inside the lengthened second halves.
+    for samples_per_bit, bit_kp, seed, n_bits in ((78.125, 0, 1, 120), (78.125, 1, 2, 120), (625, 0, 3, 120),
+                                                  (156.25, 4, 4, 240)):
+        samples = gated_carrier(n_bits, samples_per_bit, 1500, seed)
         settings = dict(settings_for(samples_per_bit, frame_len=2), bit_kp=bit_kp)
         slow = model.run_channel(samples, settings, fast=False, trace=True)
         retards = retarded_mids(slow)
@@ -1486,15 +1490,18 @@ def gear_records(channel):
 
 @check("timing gear in a channel: the boundary that changes timing_lock sets the gear of the next mid, both ways")
 def _():
-    # Timing error -100 at the mid: (-100 <<< 12) >>> 4 = -25600 (bit_kp 4), >>> 3 = -51200
-    # (the wide gear), >>> 1 = -204800, >>> 0 = -409600.
+    # Timing error -100 at the mid: (-100 <<< 12) >>> 4 = -25600 (bit_kp 4), >>> 2 = -102400
+    # (its wide gear, and bit_kp 2 locked), >>> 1 = -204800, >>> 0 = -409600.
     cases = [  # (bit_kp, timing_average, timing_lock, prev_norm_i) -> boundary's detector values, mid phase step
         ((4, 132, 0, 5), (127, 1, -25600)),      # unsplit, below TL_ON: locks, the next mid is narrow
-        ((4, 133, 0, 5), (128, 0, -51200)),      # at TL_ON: stays unlocked, wide
-        ((4, 232, 1, -5), (256, 0, -51200)),     # split, at TL_OFF: unlocks, the next mid is wide
+        ((4, 133, 0, 5), (128, 0, -102400)),     # at TL_ON: stays unlocked, wide (gear 2)
+        ((4, 232, 1, -5), (256, 0, -102400)),    # split, at TL_OFF: unlocks, the next mid is wide
         ((4, 231, 1, -5), (255, 1, -25600)),     # below TL_OFF: stays locked, narrow
+        ((3, 133, 0, 5), (128, 0, -204800)),     # bit_kp 3 unlocked: gear 1
+        ((2, 132, 0, 5), (127, 1, -102400)),     # bit_kp 2 locked
+        ((2, 133, 0, 5), (128, 0, -409600)),     # bit_kp 2 unlocked: gear 0
         ((1, 132, 0, 5), (127, 1, -204800)),     # bit_kp 1 locked; the mid retards below the half turn
-        ((1, 133, 0, 5), (128, 0, -409600)),     # bit_kp 1 unlocked: gear 0
+        ((1, 133, 0, 5), (128, 0, -409600)),     # bit_kp 1 unlocked: one shift wider, gear 0
         ((0, 133, 0, 5), (128, 0, -409600)),     # bit_kp 0 has no wider gear
         ((0, 132, 0, 5), (127, 1, -409600)),
     ]
@@ -1507,15 +1514,17 @@ def _():
 
 @check("timing gear in a channel: a mid uses the timing_lock read with partition C and leaves the detector unchanged")
 def _():
-    # Timing error +100 at a mid with bit_phase_advanced = 2^23: +51200 in the wide gear,
-    # +25600 in the narrow one, whatever the average (updated only on a boundary).
-    for average, lock, step in ((0, 0, 51200), (1023, 0, 51200), (1023, 1, 25600), (0, 1, 25600), (512, 0, 51200)):
+    # Timing error +100 at a mid with bit_phase_advanced = 2^23: +102400 in the wide gear
+    # (bit_kp 4 - TL_GEAR_SHIFT = 2), +25600 in the narrow one, whatever the average (updated
+    # only on a boundary).
+    for average, lock, step in ((0, 0, 102400), (1023, 0, 102400), (1023, 1, 25600), (0, 1, 25600),
+                                (512, 0, 102400)):
         channel = gear_case(4, first="mid", samples=3, timing_average=average, timing_lock=lock)
         assert gear_records(channel) == [(0, 1, HALF_TURN + step, average, lock)], (average, lock)
     # From a restart (TL_INIT, unlocked): the first mid, sample 39, takes the wide gear.
     channel = compare_paths(np.zeros(60, dtype=np.int64), settings_for(78.125, frame_len=2), [39, 40],
                             acc_i=100, agc_code=39)
-    assert gear_records(channel) == [(39, 1, GEAR_MID_PHASE + 51200, 512, 0)], gear_records(channel)
+    assert gear_records(channel) == [(39, 1, GEAR_MID_PHASE + 102400, 512, 0)], gear_records(channel)
 
 
 @check("timing lock detector on a link: locks after pull-in from half a bit, unlocks on noise, relocks; paths agree")
@@ -1746,7 +1755,11 @@ def _():
         bottom = math.floor(Fraction(low * 2047, 2048) + Fraction(1, 2))
         assert bottom >= low and model.mixer(low, -2047, 2047, smp_w) == (bottom, bottom)
         samples = np.full(6000, low, dtype=np.int64)
-        settings = settings_for(78.125, frame_len=2)
+        # The 64 kbit/s row with bit_kp 5: the timing stays unlocked on this input, and in
+        # its wide gear (shift 3) the carrier loop brings the DCO to where the limit acts
+        # within these samples; with bit_kp 4 (shift 2) only after about 9,300 samples at
+        # SMP_W 8 and 22,400 at SMP_W 11.
+        settings = dict(settings_for(78.125, frame_len=2), bit_kp=5)
         fast = model.ChannelModel(settings, trace=True, smp_w=smp_w)
         slow = model.ChannelModel(settings, trace=True, smp_w=smp_w)
         limited = []

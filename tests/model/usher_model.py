@@ -46,6 +46,7 @@ TL_AVG_SHIFT = 5
 TL_ON = 128
 TL_OFF = 256
 TL_INIT = 512
+TL_GEAR_SHIFT = 2
 FLL_W = 24
 PD_W = 23
 FREQ_FRAC = 8
@@ -401,9 +402,9 @@ def timing_lock_detector(norm_i, prev_norm_i, timing_average, timing_lock):
 
 
 def bit_kp_gear(bit_kp, timing_lock):
-    """Proportional shift of the timing loop at mid: bit_kp while the timing is locked, one
-    less (twice the step, never below 0) while it is unlocked."""
-    return bit_kp if timing_lock else max(bit_kp - 1, 0)
+    """Proportional shift of the timing loop at mid: bit_kp while the timing is locked,
+    TL_GEAR_SHIFT less (four times the step, never below 0) while it is unlocked."""
+    return bit_kp if timing_lock else max(bit_kp - TL_GEAR_SHIFT, 0)
 
 
 # ---------------------------------------------------------------- 6 frame synchronization
