@@ -20,6 +20,7 @@ TL_AVG_SHIFT = 5
 TL_ON = 128
 TL_OFF = 256
 TL_INIT = 512
+TL_GEAR_SHIFT = 2
 NORM_LOW = -(1 << (NORM_W - 1))
 NORM_HIGH = (1 << (NORM_W - 1)) - 1
 NORM_MAX = NORM_HIGH  # normalization saturates at +-2047; -2048 is outside what P5 gives
@@ -27,6 +28,9 @@ SHIFT_MAX = (1 << LOOP_SHIFT_W) - 1
 
 RANDOM_VECTORS = 6000
 NO_SETTLE = -1
+# bit_kp values with a directed goal of their own in both gears: 0 (no wider gear), 1 (one
+# shift wider), 2 (the first that is TL_GEAR_SHIFT wider, to 0) and the largest
+GEAR_GOAL_KP = (0, 1, TL_GEAR_SHIFT, SHIFT_MAX)
 # Chained sequences: (start average, start lock or None to go on from the previous phase,
 # split probability, bits, expected settled timing_lock, bits at the end where it must hold)
 SEQUENCES = (
@@ -53,11 +57,15 @@ def detector(norm_i, prev_norm_i, timing_average, timing_lock):
 
 
 def gear(gear_bit_kp, gear_timing_lock):
-    """bit_kp_gear of section 5.9."""
-    return gear_bit_kp if gear_timing_lock else max(gear_bit_kp - 1, 0)
+    """bit_kp_gear of section 5.9: TL_GEAR_SHIFT less while unlocked, never below 0."""
+    return gear_bit_kp if gear_timing_lock else max(gear_bit_kp - TL_GEAR_SHIFT, 0)
 
 
 def main():
+    # The gear against values worked by hand from section 5.9, unlocked then locked
+    hand = [0, 0, 0, 1, 2, 29], [0, 1, 2, 3, 4, 31]
+    if [[gear(kp, lock) for kp in (0, 1, 2, 3, 4, SHIFT_MAX)] for lock in (0, 1)] != list(hand):
+        sys.exit("gen_timing_lock: the gear differs from its hand-worked values")
     rng = random.Random(load_seed("timing-lock"))
     sequence_rng = random.Random(load_seed("timing-lock-sequence"))
     lines = []
@@ -76,9 +84,12 @@ def main():
             goals["average_%s_split_%d" % (level, split)] = False
     for split in (0, 1):
         goals["init_split_%d" % split] = False
-    for bit_kp in (0, 1, SHIFT_MAX):
+    for bit_kp in GEAR_GOAL_KP:
         for lock in (0, 1):
             goals["gear_kp_%d_lock_%d" % (bit_kp, lock)] = False
+    # Every bit_kp in both gears, in the directed "gear" vectors
+    gear_pairs = set()
+    goals["gear_every_kp_both_gears"] = False
     goals.update(lock_rises=False, lock_falls=False, norm_i_low=False, norm_i_high=False,
                  prev_norm_i_low=False, prev_norm_i_high=False, average_reaches_zero=False)
     for sequence in SEQUENCES:
@@ -114,8 +125,10 @@ def main():
             goals["average_%s_split_%d" % ("zero" if timing_average == 0 else "full", split)] = True
         if timing_average == TL_INIT and timing_lock == 0:
             goals["init_split_%d" % split] = True
-        if gear_bit_kp in (0, 1, SHIFT_MAX):
+        if gear_bit_kp in GEAR_GOAL_KP:
             goals["gear_kp_%d_lock_%d" % (gear_bit_kp, gear_timing_lock)] = True
+        if tag == "gear":
+            gear_pairs.add((gear_bit_kp, gear_timing_lock))
         goals["norm_i_low"] |= norm_i == NORM_LOW
         goals["norm_i_high"] |= norm_i == NORM_HIGH
         goals["prev_norm_i_low"] |= prev_norm_i == NORM_LOW
@@ -165,6 +178,7 @@ def main():
             for timing_average, norm_i, prev_norm_i in ((0, NORM_LOW, NORM_HIGH), (TL_FULL, NORM_HIGH, NORM_HIGH)):
                 add("gear", 0, norm_i, prev_norm_i, timing_average, gear_timing_lock, gear_bit_kp,
                     gear_timing_lock)
+    goals["gear_every_kp_both_gears"] = gear_pairs == {(kp, lock) for kp in range(SHIFT_MAX + 1) for lock in (0, 1)}
     # Random over the whole width of every port
     for _ in range(RANDOM_VECTORS):
         add("random", 0, rng.randint(NORM_LOW, NORM_HIGH), rng.randint(NORM_LOW, NORM_HIGH),

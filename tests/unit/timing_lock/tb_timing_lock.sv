@@ -1,7 +1,8 @@
 // Unit test of usher_timing_lock: replays the vectors of gen_timing_lock.py (+vectors=FILE),
 // one per cycle, and checks the next timing average, the lock decision and the geared
 // proportional shift. A chained vector takes timing_average and timing_lock from the unit's
-// previous outputs, as the context does, and feeds that timing_lock to the gear.
+// previous outputs, as the context does, and feeds that timing_lock to the gear. Every
+// gear input (each bit_kp with timing_lock 0 and 1) must have been checked.
 `timescale 1ns / 1ps
 
 module tb_timing_lock;
@@ -13,6 +14,7 @@ module tb_timing_lock;
   localparam FIELDS = 8 + 3;  // chain flag, inputs, settled lock, then expected outputs
   localparam NO_SETTLE = -1;
   localparam WATCHDOG_CYCLES = 1000000;
+  localparam GEAR_INPUTS = 2 << LOOP_SHIFT_W;  // {gear_timing_lock, gear_bit_kp}
 
   wire clk;
   reg signed [NORM_W-1:0] norm_i;
@@ -44,6 +46,10 @@ module tb_timing_lock;
   // Chained detector state, loaded from the unit's next values after every vector
   reg [TL_AVG_W-1:0] chain_average;
   reg chain_lock;
+  // Gear inputs checked so far, one bit each
+  reg [GEAR_INPUTS-1:0] gear_seen;
+  integer gear_count;
+  integer gear_index;
 
   `include "tb_replay.svh"
 
@@ -70,6 +76,7 @@ module tb_timing_lock;
       check("timing_average_next", {1'b0, timing_average_next}, field[8]);
       check("timing_lock_next", {1'b0, timing_lock_next}, field[9]);
       check("bit_kp_gear", {1'b0, bit_kp_gear}, field[10]);
+      gear_seen[{gear_timing_lock, gear_bit_kp}] = 1'b1;
       if (vector_tag == "sequence") sequence_count = sequence_count + 1;
       // The lock flag that a run of bits at one split probability settles to
       if (field[7] != NO_SETTLE) begin
@@ -84,12 +91,20 @@ module tb_timing_lock;
   initial begin
     sequence_count = 0;
     settle_count   = 0;
+    gear_seen      = {GEAR_INPUTS{1'b0}};
     replay_vectors("", FIELDS);
-    replay_note = $sformatf(", %0d of them chained sequence bits, %0d settled-lock checks",
-                            sequence_count, settle_count);
+    gear_count = 0;
+    for (gear_index = 0; gear_index < GEAR_INPUTS; gear_index = gear_index + 1)
+      if (gear_seen[gear_index]) gear_count = gear_count + 1;
+    replay_note = $sformatf(
+        ", %0d of them chained sequence bits, %0d settled-lock checks, %0d of %0d gear inputs",
+        sequence_count, settle_count, gear_count, GEAR_INPUTS);
     if (sequence_count == 0 || settle_count == 0)
       report_failure($sformatf(
                      "FAIL %0s: no sequence vector or no settled-lock check ran", BENCH_NAME));
+    if (gear_count != GEAR_INPUTS)
+      report_failure($sformatf(
+                     "FAIL %0s: %0d of %0d gear inputs checked", BENCH_NAME, gear_count, GEAR_INPUTS));
     finish_replay("");
   end
 
