@@ -8,7 +8,7 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DIR := $(ROOT)/tests/coverage
 COVERAGE_MIN := 90
 COVERAGE_CHECKERS := $(addprefix $(COVERAGE_DIR)/,usher_cover_demod.sv usher_cover_frame_sync.sv \
-    usher_cover_issue.sv usher_cover_cfg_store.sv usher_bind_cover.sv)
+    usher_cover_issue.sv usher_cover_cfg_store.sv usher_cover_timing_lock.sv usher_bind_cover.sv)
 COVERAGE_FLAGS := -Wno-TIMESCALEMOD --coverage-line --coverage-user $(COVERAGE_DIR)/exclusions.vlt $(COVERAGE_CHECKERS)
 
 # Runs of Verilator binaries only (the runner adds the coverage file plusarg). One run per

@@ -110,6 +110,20 @@ bind tb_bit_sync usher_cover_demod #(
     .timing_bit_phase_next    (bit_phase_next)
 );
 
+// Timing lock detector and gear at P6 (stage_valid bit 5), on the unit's ports
+bind usher_demod usher_cover_timing_lock u_cover_timing_lock (
+    .clk                (clk),
+    .rst                (rst),
+    .lock_valid         (stage_valid[5] && p6_boundary_reg),
+    .gear_valid         (stage_valid[5] && p6_mid_reg),
+    .average_valid      (stage_valid[5] && p6_boundary_reg),
+    .timing_lock        (u_timing_lock.timing_lock),
+    .timing_average_next(u_timing_lock.timing_average_next),
+    .timing_lock_next   (u_timing_lock.timing_lock_next),
+    .gear_bit_kp        (u_timing_lock.gear_bit_kp),
+    .gear_timing_lock   (u_timing_lock.gear_timing_lock)
+);
+
 bind usher_issue usher_cover_issue u_cover_issue (
     .clk              (clk),
     .rst              (rst),

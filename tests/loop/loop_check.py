@@ -21,11 +21,12 @@ SAMPLE_RATE = usher_tx.SAMPLE_RATE
 CARRIER_INC = model.DEFAULTS["carrier_inc"]
 TRACE_COLUMNS = ("cycle", "channel", "index", "mid", "restart", "carrier_freq", "carrier_phase", "carrier_step",
                  "agc_code", "agc_average", "bit_phase", "bit_rate_adjust", "phase_error", "timing_error",
-                 "bit_decision", "norm_i", "norm_q", "fll_error", "lock_average", "carrier_lock")
+                 "bit_decision", "norm_i", "norm_q", "fll_error", "lock_average", "carrier_lock",
+                 "timing_average", "timing_lock")
 DUMP_COLUMNS = ("cycle", "channel", "mid", "dump_i", "dump_q", "bit_sum", "peak_i", "peak_q")
 COMPARED = ("index", "mid", "carrier_freq", "carrier_phase", "agc_code", "agc_average", "bit_phase",
             "bit_rate_adjust", "phase_error", "timing_error", "norm_i", "norm_q", "fll_error", "lock_average",
-            "carrier_lock")
+            "carrier_lock", "timing_average", "timing_lock")
 
 # Settled (doc/verification_loops.rst): each condition holds from the settle point to the end.
 WINDOW_BITS = 16             # trailing window of every settle measure, in bit periods

@@ -6,7 +6,8 @@ module usher_loop_probe #(
     parameter integer PHASE_W = 24,
     parameter integer ACC_W = 25,
     parameter integer A_W = 88,
-    parameter integer C_W = 78
+    parameter integer C_W = 89,
+    parameter integer TL_AVG_W = 10
 ) (
     input wire                      clk,
     input wire                      rst,
@@ -62,11 +63,13 @@ module usher_loop_probe #(
   wire signed [RATE_W-1:0] bit_rate_adjust_next = a_write_data[RATE_W:1];
   // Partition C in the order of the specification's context table: agc_code (8),
   // agc_average (18), prev_abs_i (11), prev_norm_i and prev_norm_q (12 each),
-  // lock_average (16), carrier_lock (1).
+  // lock_average (16), carrier_lock (1), timing_average (TL_AVG_W), timing_lock (1).
   wire [7:0] agc_code_write = c_write_data[C_W-1-:8];
   wire [17:0] agc_average_write = c_write_data[C_W-9-:18];
-  wire signed [15:0] lock_average_write = c_write_data[16:1];
-  wire carrier_lock_write = c_write_data[0];
+  wire signed [15:0] lock_average_write = c_write_data[TL_AVG_W+17-:16];
+  wire carrier_lock_write = c_write_data[TL_AVG_W+1];
+  wire [TL_AVG_W-1:0] timing_average_write = c_write_data[TL_AVG_W:1];
+  wire timing_lock_write = c_write_data[0];
   // Proportional phase step of the carrier loop, as a signed PHASE_W value.
   wire [PHASE_W-1:0] carrier_step_raw = (carrier_phase_next - p7_carrier_phase_advanced) & PHASE_MASK;
   wire signed [PHASE_W-1:0] carrier_step = carrier_step_raw;
@@ -76,6 +79,11 @@ module usher_loop_probe #(
   wire [ACC_W-1:0] peak_q = (abs_dump_q > window_peak_q[p4_channel]) ? abs_dump_q : window_peak_q[p4_channel];
 
   initial begin
+    // The field slices below follow the specification's partition C table
+    if (C_W != 79 + TL_AVG_W)
+      $fatal(
+          1, "usher_loop_probe: partition C is %0d bits, its table gives %0d", C_W, 79 + TL_AVG_W
+      );
     trace_file  = 0;
     cycle_count = 64'd0;
     held_norm_i = 12'sd0;
@@ -91,7 +99,7 @@ module usher_loop_probe #(
       else
         $fwrite(
             trace_file,
-            "H cycle channel index mid restart carrier_freq carrier_phase carrier_step agc_code agc_average bit_phase bit_rate_adjust phase_error timing_error bit_decision norm_i norm_q fll_error lock_average carrier_lock\n"
+            "H cycle channel index mid restart carrier_freq carrier_phase carrier_step agc_code agc_average bit_phase bit_rate_adjust phase_error timing_error bit_decision norm_i norm_q fll_error lock_average carrier_lock timing_average timing_lock\n"
         );
     end
   end
@@ -126,12 +134,13 @@ module usher_loop_probe #(
         if (p7_mid || p7_boundary) begin
           $fwrite(
               trace_file,
-              "T %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+              "T %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
               cycle_count, p7_channel, p7_restart ? 64'd0 : sample_index[p7_channel], p7_mid,
               p7_restart, carrier_freq_next, carrier_phase_next, carrier_step, agc_code_write,
               agc_average_write, bit_phase_next, bit_rate_adjust_next, p7_phase_error,
               p7_mid ? p7_timing_error : 13'sd0, p7_boundary ? p7_bit_decision : 1'b0, held_norm_i,
-              held_norm_q, p7_fll_error, lock_average_write, carrier_lock_write);
+              held_norm_q, p7_fll_error, lock_average_write, carrier_lock_write,
+              timing_average_write, timing_lock_write);
         end
       end
       if (p6_valid && (p6_mid || p6_boundary)) begin

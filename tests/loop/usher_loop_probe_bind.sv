@@ -2,11 +2,12 @@
 // nets: a probe port naming a signal that usher_demod no longer has must stop the build.
 `default_nettype none
 bind usher_demod usher_loop_probe #(
-    .CH_W   (CH_W),
-    .PHASE_W(PHASE_W),
-    .ACC_W  (ACC_W),
-    .A_W    (A_W),
-    .C_W    (C_W)
+    .CH_W    (CH_W),
+    .PHASE_W (PHASE_W),
+    .ACC_W   (ACC_W),
+    .A_W     (A_W),
+    .C_W     (C_W),
+    .TL_AVG_W(TL_AVG_W)
 ) u_loop_probe (
     .clk                      (clk),
     .rst                      (rst),
