@@ -21,7 +21,7 @@ COVERAGE_TESTS := top_smoke top_reset top_sync_in_payload top_one_channel \
     unit_issue unit_issue_ch1 unit_ctrl_bind unit_cfg_store unit_cfg_store_ch1 \
     unit_cfg_store_accepted_bad unit_ctx_rf \
     unit_dco unit_mixer unit_mixer_smp8 unit_bit_nco unit_integrator unit_agc unit_fll unit_carrier_lock \
-    unit_costas_loop unit_bit_sync \
+    unit_costas_loop unit_bit_sync unit_timing_lock \
     unit_frame_sync unit_frame_sync_p0 unit_fletcher unit_frame_out unit_frame_out_small \
     unit_frame_queue unit_fifo unit_status unit_ram_1p unit_clock_gate
 

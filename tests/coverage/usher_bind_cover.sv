@@ -1,6 +1,6 @@
 // Binds the cover checkers of make coverage into usher_demod, usher_issue, usher_cfg_store
-// and the frame-sync and bit-synchronizer unit benches; a build without one of those modules
-// leaves its bind unused.
+// and the frame-sync, bit-synchronizer and timing-lock unit benches; a build without one of
+// those modules leaves its bind unused.
 bind usher_demod usher_cover_frame_sync u_cover_frame_sync (
     .clk                  (clk),
     .rst                  (rst),
@@ -122,6 +122,22 @@ bind usher_demod usher_cover_timing_lock u_cover_timing_lock (
     .timing_lock_next   (u_timing_lock.timing_lock_next),
     .gear_bit_kp        (u_timing_lock.gear_bit_kp),
     .gear_timing_lock   (u_timing_lock.gear_timing_lock)
+);
+
+// The timing lock bench drives every average with and without a split, so it reaches the
+// top of the average, which a channel reaches only after a long run of split bits; its
+// vectors are not samples of a channel, so the lock and gear points are held inactive here.
+bind tb_timing_lock usher_cover_timing_lock u_cover_timing_lock (
+    .clk                (clk),
+    .rst                (1'b0),
+    .lock_valid         (1'b0),
+    .gear_valid         (1'b0),
+    .average_valid      (1'b1),
+    .timing_lock        (timing_lock),
+    .timing_average_next(timing_average_next),
+    .timing_lock_next   (timing_lock_next),
+    .gear_bit_kp        (gear_bit_kp),
+    .gear_timing_lock   (gear_timing_lock)
 );
 
 bind usher_issue usher_cover_issue u_cover_issue (
