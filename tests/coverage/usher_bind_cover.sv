@@ -125,12 +125,15 @@ bind usher_demod usher_cover_timing_lock u_cover_timing_lock (
 );
 
 // The timing lock bench drives every average with and without a split, so it reaches the
-// top of the average, which a channel reaches only after a long run of split bits; its
-// vectors are not samples of a channel, so the lock and gear points are held inactive here.
+// top of the average, which a channel reaches only after a long run of split bits. Its
+// chained vectors (field 0 set) carry the average and the lock from bit to bit as a
+// channel's context does, which is where the lock points count: no run of the coverage list
+// has a line poor enough to clear a channel's timing lock. Its vectors are no mid samples,
+// so the gear points are held inactive here.
 bind tb_timing_lock usher_cover_timing_lock u_cover_timing_lock (
     .clk                (clk),
     .rst                (1'b0),
-    .lock_valid         (1'b0),
+    .lock_valid         (field[0] != 0),
     .gear_valid         (1'b0),
     .average_valid      (1'b1),
     .timing_lock        (timing_lock),

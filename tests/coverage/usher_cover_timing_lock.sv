@@ -1,6 +1,6 @@
 // Cover points of the timing lock detector and gear (make coverage only; bound by
-// usher_bind_cover.sv): the lock set and cleared in a channel, mid steps in the wide and the
-// narrow gear, and the average at 0 and at its top.
+// usher_bind_cover.sv): the lock set and cleared, mid steps in the wide and the narrow gear,
+// and the average at 0 and at its top.
 module usher_cover_timing_lock (
     clk,
     rst,
@@ -18,9 +18,9 @@ module usher_cover_timing_lock (
 
   input clk;
   input rst;
-  // A boundary sample of a channel (the lock points), a mid sample of a channel (the gear
-  // points), and a detector update (the average points; a channel's boundary, or a vector
-  // of the unit's bench)
+  // A boundary sample of a channel or a chained bit of the unit's bench (the lock points), a
+  // mid sample of a channel (the gear points), and a detector update (the average points; a
+  // channel's boundary, or any vector of the unit's bench)
   input lock_valid;
   input gear_valid;
   input average_valid;
