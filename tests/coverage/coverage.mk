@@ -8,7 +8,7 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DIR := $(ROOT)/tests/coverage
 COVERAGE_MIN := 90
 COVERAGE_CHECKERS := $(addprefix $(COVERAGE_DIR)/,usher_cover_demod.sv usher_cover_frame_sync.sv \
-    usher_cover_issue.sv usher_cover_cfg_store.sv usher_bind_cover.sv)
+    usher_cover_issue.sv usher_cover_cfg_store.sv usher_cover_timing_lock.sv usher_bind_cover.sv)
 COVERAGE_FLAGS := -Wno-TIMESCALEMOD --coverage-line --coverage-user $(COVERAGE_DIR)/exclusions.vlt $(COVERAGE_CHECKERS)
 
 # Runs of Verilator binaries only (the runner adds the coverage file plusarg). One run per
@@ -21,7 +21,7 @@ COVERAGE_TESTS := top_smoke top_reset top_sync_in_payload top_one_channel \
     unit_issue unit_issue_ch1 unit_ctrl_bind unit_cfg_store unit_cfg_store_ch1 \
     unit_cfg_store_accepted_bad unit_ctx_rf \
     unit_dco unit_mixer unit_mixer_smp8 unit_bit_nco unit_integrator unit_agc unit_fll unit_carrier_lock \
-    unit_costas_loop unit_bit_sync \
+    unit_costas_loop unit_bit_sync unit_timing_lock \
     unit_frame_sync unit_frame_sync_p0 unit_fletcher unit_frame_out unit_frame_out_small \
     unit_frame_queue unit_fifo unit_status unit_ram_1p unit_clock_gate
 
