@@ -1,8 +1,9 @@
-# One channel's bit-timing loop, usher_bit_nco and the filter of usher_bit_sync (k-induction
-# over the harness's invariants, from any state, restarts at any sample), at the default
-# PHASE_W = 24 and both ends of the legal range; and a cover task from the restart state
-# that reaches a retarded mid, the suppressed second crossing of the half turn and the
-# boundary after it (at 64 kbit/s the first mid comes about 40 samples after a restart).
+# One channel's bit-timing loop, usher_bit_nco, the gear of usher_timing_lock and the filter
+# of usher_bit_sync (k-induction over the harness's invariants, from any state, restarts at
+# any sample, the timing lock free), at the default PHASE_W = 24 and both ends of the legal
+# range; and a cover task from the restart state that reaches a retarded mid, the suppressed
+# second crossing of the half turn and the boundary after it (at 64 kbit/s the first mid
+# comes about 40 samples after a restart).
 [tasks]
 pw20 prove
 pw24 prove

@@ -1,8 +1,8 @@
 # make formal: SymbiYosys proofs (prove mode) of the key control properties, one run per
-# harness and parameter set, and cover-mode runs that reach the false-lock exit and the
-# retarded bit of the timing loop, in parallel; each prints a PASS or FAIL line. Anything
-# but a finished proof (a failed property, an unreached cover, an undecided or crashed
-# engine, the time limit) fails.
+# harness and parameter set, and cover-mode runs that reach the false-lock exit, the
+# retarded bit of the timing loop and the timing lock and unlock, in parallel; each prints a
+# PASS or FAIL line. Anything but a finished proof (a failed property, an unreached cover, an
+# undecided or crashed engine, the time limit) fails.
 # Not part of TESTS. The harnesses and .sby files are in tests/formal/, the issue-stage
 # reference model in tests/checkers/usher_issue_model.sv. The frame buffer and frame out
 # are proved at one channel by PDR and at 2, 3 and 8 channels by k-induction.
@@ -59,8 +59,8 @@ formal_sby_sync_check_errs2 := sync_check.sby
 formal_task_sync_check_errs2 := errs2
 formal_sby_sync_check_errs7 := sync_check.sby
 formal_task_sync_check_errs7 := errs7
-# One channel's bit-timing loop (usher_bit_nco and the usher_bit_sync filter) at PHASE_W = 20,
-# 24 and 28, and a cover-mode run from the restart state that reaches a retarded mid, the
+# One channel's bit-timing loop (usher_bit_nco, the gear of usher_timing_lock and the
+# usher_bit_sync filter) at PHASE_W = 20, 24 and 28, and a cover-mode run from the restart state that reaches a retarded mid, the
 # suppressed second crossing of the half turn and the boundary after it
 BIT_TIMING_TASKS := pw20 pw24 pw28
 FORMAL_RUNS += $(addprefix bit_timing_,$(BIT_TIMING_TASKS)) bit_timing_cover
@@ -72,6 +72,14 @@ formal_sby_bit_timing_pw28 := bit_timing.sby
 formal_task_bit_timing_pw28 := pw28
 formal_sby_bit_timing_cover := bit_timing.sby
 formal_task_bit_timing_cover := cover
+# usher_timing_lock with partition C's timing fields in harness registers (k-induction from
+# any state), and a cover-mode run from the restart state that reaches the timing lock and
+# the unlock after it
+FORMAL_RUNS += timing_lock timing_lock_cover
+formal_sby_timing_lock := timing_lock.sby
+formal_task_timing_lock := prove
+formal_sby_timing_lock_cover := timing_lock.sby
+formal_task_timing_lock_cover := cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_RUNS)))
 FORMAL_SOURCES := $(wildcard $(FORMAL_DIR)/*.sv $(FORMAL_DIR)/*.v $(FORMAL_DIR)/*.sby) \

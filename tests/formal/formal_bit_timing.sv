@@ -1,8 +1,9 @@
-// Formal harness of one channel's bit-timing loop: usher_bit_nco and the filter of
-// usher_bit_sync composed as the pipeline composes them, bit_phase, bit_second_half and
-// bit_rate_adjust held in registers as partition A holds them, any legal settings and any
-// timing error in every sample, and references written from the specification (Bit NCO,
-// Integrate and dump, Bit synchronizer) to state the properties against.
+// Formal harness of one channel's bit-timing loop: usher_bit_nco, the gear of
+// usher_timing_lock and the filter of usher_bit_sync composed as the pipeline composes them,
+// bit_phase, bit_second_half and bit_rate_adjust held in registers as partition A holds them,
+// any legal settings, timing lock and timing error in every sample, and references written
+// from the specification (Bit NCO, Integrate and dump, Bit synchronizer, Timing lock detector
+// and gear) to state the properties against.
 module formal_bit_timing #(
     parameter PHASE_W = 24,
     parameter SMP_W   = 12
@@ -12,8 +13,11 @@ module formal_bit_timing #(
     bit_rate_word,
     bit_kp,
     bit_ki,
+    timing_lock,
     timing_error,
     norm_i,
+    prev_norm_i,
+    timing_average,
     prev_abs_i,
     filter_abs_i,
     filter_prev_abs_i,
@@ -24,8 +28,9 @@ module formal_bit_timing #(
 
   // One clock step is one sample of the channel (its context is written back at every
   // sample). restart: the sample uses the initial context (Configuration), as after a cfg write;
-  // settings and the timing error may change at every sample, which includes settings held
-  // between cfg writes.
+  // settings, the timing lock and the timing error may change at every sample, which includes
+  // settings held between cfg writes and a lock held between boundaries. bit_kp is the
+  // channel's setting; the filter takes it through the gear, as in the pipeline.
   //
   // PHASE_W. The window bounds do not shrink with the width: BIT_RATE_MIN scales with
   // 2^PHASE_W, so a first half window is at most 2,946 to 2,951 samples and a second half
@@ -40,9 +45,13 @@ module formal_bit_timing #(
   input [PHASE_W-1:0] bit_rate_word;
   input [LOOP_SHIFT_W-1:0] bit_kp;
   input [LOOP_SHIFT_W-1:0] bit_ki;
+  input timing_lock;
   input signed [TED_W-1:0] timing_error;
-  // Detector and decision inputs of usher_bit_sync: no property reads their outputs
+  // Detector and decision inputs of usher_bit_sync and usher_timing_lock: no property reads
+  // their outputs
   input signed [NORM_W-1:0] norm_i;
+  input signed [NORM_W-1:0] prev_norm_i;
+  input [TL_AVG_W-1:0] timing_average;
   input [ABS_W-1:0] prev_abs_i;
   input [ABS_W-1:0] filter_abs_i;
   input [ABS_W-1:0] filter_prev_abs_i;
@@ -104,6 +113,23 @@ module formal_bit_timing #(
       .boundary_strobe         (boundary_strobe)
   );
 
+  // The gear: the proportional shift as read with partition C's timing_lock
+  wire [TL_AVG_W-1:0] timing_average_next;
+  wire timing_lock_next;
+  wire [LOOP_SHIFT_W-1:0] bit_kp_gear;
+
+  usher_timing_lock u_timing_lock (
+      .norm_i             (norm_i),
+      .prev_norm_i        (prev_norm_i),
+      .timing_average     (timing_average),
+      .timing_lock        (timing_lock),
+      .timing_average_next(timing_average_next),
+      .timing_lock_next   (timing_lock_next),
+      .gear_bit_kp        (bit_kp),
+      .gear_timing_lock   (timing_lock),
+      .bit_kp_gear        (bit_kp_gear)
+  );
+
   wire [ABS_W-1:0] abs_i;
   wire signed [TED_W-1:0] detector_error;
   wire [PHASE_W-1:0] bit_phase_next;
@@ -124,7 +150,7 @@ module formal_bit_timing #(
       .filter_prev_abs_i   (filter_prev_abs_i),
       .mid_strobe          (mid_strobe),
       .boundary_strobe     (boundary_strobe),
-      .bit_kp              (bit_kp),
+      .bit_kp              (bit_kp_gear),
       .bit_ki              (bit_ki),
       .bit_phase_advanced  (bit_phase_advanced),
       .bit_rate_adjust     (bit_rate_adjust),
@@ -153,11 +179,16 @@ module formal_bit_timing #(
   wire [PHASE_W-1:0] ref_phase_advanced = ref_bit_sum[PHASE_W-1:0];
   wire ref_second_half_advanced = ref_mid ? 1'b1 : ref_boundary ? 1'b0 : bit_second_half;
 
+  // Reference gear (Timing lock detector and gear): one shift less while unlocked, never
+  // below zero
+  wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp :
+      (bit_kp == {LOOP_SHIFT_W{1'b0}}) ? {LOOP_SHIFT_W{1'b0}} : bit_kp - 1'b1;
+
   // Reference filter at mid (Bit synchronizer): the step may retard the phase below the half
   // turn; the clamp is the phase register's range
   wire signed [REF_W-1:0] ref_error = timing_error;
   wire signed [REF_W-1:0] ref_error_scaled = ref_error <<< TED_SHIFT;
-  wire signed [REF_W-1:0] ref_phase_step = ref_error_scaled >>> bit_kp;
+  wire signed [REF_W-1:0] ref_phase_step = ref_error_scaled >>> ref_kp_gear;
   wire signed [REF_W-1:0] ref_rate_step = ref_error_scaled >>> bit_ki;
   wire signed [REF_W-1:0] ref_advanced_wide = {8'd0, ref_phase_advanced};
   wire signed [REF_W-1:0] ref_phase_target = ref_advanced_wide + ref_phase_step;
@@ -241,6 +272,10 @@ module formal_bit_timing #(
   bt_nco_second_half :
   assert property (@(posedge clk) bit_second_half_advanced == ref_second_half_advanced);
 
+  // The filter's proportional shift is the gear's: bit_kp locked, max(bit_kp - 1, 0) unlocked
+  bt_gear :
+  assert property (@(posedge clk) bit_kp_gear == ref_kp_gear);
+
   // Bit synchronizer filter: at mid the phase is clamp(advanced + step, 0, 2^PHASE_W - 1)
   // and the rate integrator clamp(adjust + rate step, -RATE_LIMIT, RATE_LIMIT); elsewhere
   // both pass
@@ -253,7 +288,7 @@ module formal_bit_timing #(
   bt_rate_without_mid :
   assert property (@(posedge clk) mid_strobe || (bit_rate_adjust_next == bit_rate_adjust));
   // In a channel only the upper bound of the clamp acts: with an error the detector can
-  // give, the phase after a step at mid stays at or above 2^(PHASE_W-12)
+  // give, the phase after a step at mid stays at or above 2^(PHASE_W-12), in either gear
   bt_phase_floor_in_channel :
   assert property (@(posedge clk)
       !mid_strobe || (timing_error < ERROR_LOWEST) || (bit_phase_next >= PHASE_LOWEST_AT_MID));
