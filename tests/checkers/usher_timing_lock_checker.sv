@@ -92,8 +92,15 @@ module usher_timing_lock_checker #(
     lock_update = lock ? (average_next < TL_OFF) : (average_next < TL_ON);
   endfunction
 
+  // Gear at mid: bit_kp locked, max(bit_kp - TL_GEAR_SHIFT, 0) unlocked (the difference in
+  // integer arithmetic, so that the maximum is the specification's)
   function automatic [LOOP_SHIFT_W-1:0] gear(input [LOOP_SHIFT_W-1:0] bit_kp, input lock);
-    gear = lock ? bit_kp : (bit_kp == 0) ? {LOOP_SHIFT_W{1'b0}} : bit_kp - 1'b1;
+    integer shift_less;
+    begin
+      shift_less = $signed({1'b0, bit_kp}) - TL_GEAR_SHIFT;
+      if (shift_less < 0) shift_less = 0;
+      gear = lock ? bit_kp : shift_less[LOOP_SHIFT_W-1:0];
+    end
   endfunction
 
   // The field positions above follow the specification's partition C table

@@ -179,10 +179,14 @@ module formal_bit_timing #(
   wire [PHASE_W-1:0] ref_phase_advanced = ref_bit_sum[PHASE_W-1:0];
   wire ref_second_half_advanced = ref_mid ? 1'b1 : ref_boundary ? 1'b0 : bit_second_half;
 
-  // Reference gear (Timing lock detector and gear): one shift less while unlocked, never
-  // below zero
-  wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp :
-      (bit_kp == {LOOP_SHIFT_W{1'b0}}) ? {LOOP_SHIFT_W{1'b0}} : bit_kp - 1'b1;
+  // Reference gear (Timing lock detector and gear): max(bit_kp - TL_GEAR_SHIFT, 0) while
+  // unlocked, the difference taken signed so that the maximum is the specification's
+  localparam signed [REF_W-1:0] REF_GEAR_SHIFT = TL_GEAR_SHIFT;
+  wire signed [REF_W-1:0] ref_kp_less =
+      $signed({{(REF_W - LOOP_SHIFT_W) {1'b0}}, bit_kp}) - REF_GEAR_SHIFT;
+  wire [LOOP_SHIFT_W-1:0] ref_kp_wide = (ref_kp_less < REF_ZERO) ? {LOOP_SHIFT_W{1'b0}} :
+      ref_kp_less[LOOP_SHIFT_W-1:0];
+  wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp : ref_kp_wide;
 
   // Reference filter at mid (Bit synchronizer): the step may retard the phase below the half
   // turn; the clamp is the phase register's range
@@ -272,7 +276,8 @@ module formal_bit_timing #(
   bt_nco_second_half :
   assert property (@(posedge clk) bit_second_half_advanced == ref_second_half_advanced);
 
-  // The filter's proportional shift is the gear's: bit_kp locked, max(bit_kp - 1, 0) unlocked
+  // The filter's proportional shift is the gear's: bit_kp locked, max(bit_kp - TL_GEAR_SHIFT,
+  // 0) unlocked
   bt_gear :
   assert property (@(posedge clk) bit_kp_gear == ref_kp_gear);
 

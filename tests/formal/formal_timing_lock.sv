@@ -72,9 +72,14 @@ module formal_timing_lock (
   wire signed [REF_W-1:0] ref_distance = ref_split_level - ref_average;
   wire signed [REF_W-1:0] ref_average_next = ref_average + (ref_distance >>> TL_AVG_SHIFT);
   wire ref_lock_next = timing_lock ? (ref_average_next < REF_OFF) : (ref_average_next < REF_ON);
-  // Reference gear: one shift less while unlocked, never below zero
-  wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp :
-      (bit_kp == {LOOP_SHIFT_W{1'b0}}) ? {LOOP_SHIFT_W{1'b0}} : bit_kp - 1'b1;
+  // Reference gear: max(bit_kp - TL_GEAR_SHIFT, 0) while unlocked, the difference taken
+  // signed so that the maximum is the specification's
+  localparam signed [REF_W-1:0] REF_GEAR_SHIFT = TL_GEAR_SHIFT;
+  wire signed [REF_W-1:0] ref_kp_less =
+      $signed({{(REF_W - LOOP_SHIFT_W) {1'b0}}, bit_kp}) - REF_GEAR_SHIFT;
+  wire [LOOP_SHIFT_W-1:0] ref_kp_wide = (ref_kp_less < REF_ZERO) ? {LOOP_SHIFT_W{1'b0}} :
+      ref_kp_less[LOOP_SHIFT_W-1:0];
+  wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp : ref_kp_wide;
 
   // The unit's update, widened without wrap, and its step
   wire signed [REF_W-1:0] unit_average_next = {{(REF_W - TL_AVG_W) {1'b0}}, timing_average_next};
@@ -148,7 +153,7 @@ module formal_timing_lock (
       !timing_lock || (timing_lock_next == (ref_average_next < REF_OFF)));
   tl_lock_next :
   assert property (@(posedge clk) timing_lock_next == ref_lock_next);
-  // Gear: bit_kp locked, max(bit_kp - 1, 0) unlocked, for every 5-bit bit_kp
+  // Gear: bit_kp locked, max(bit_kp - TL_GEAR_SHIFT, 0) unlocked, for every 5-bit bit_kp
   tl_gear_locked :
   assert property (@(posedge clk) !timing_lock || (bit_kp_gear == bit_kp));
   tl_gear_unlocked :
