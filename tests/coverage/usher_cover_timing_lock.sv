@@ -38,9 +38,10 @@ module usher_cover_timing_lock (
   cover property (@(posedge clk) disable iff (rst) lock_valid && !timing_lock && timing_lock_next);
   cp_tl_lock_cleared :
   cover property (@(posedge clk) disable iff (rst) lock_valid && timing_lock && !timing_lock_next);
-  // bit_kp = 0 has no wider gear
+  // The full wide gear, TL_GEAR_SHIFT shifts less; below TL_GEAR_SHIFT it ends at a shift of 0
   cp_tl_mid_wide_gear :
-  cover property (@(posedge clk) disable iff (rst) gear_valid && !gear_timing_lock && gear_bit_kp != 0);
+  cover property (@(posedge clk) disable iff (rst)
+      gear_valid && !gear_timing_lock && gear_bit_kp >= TL_GEAR_SHIFT);
   cp_tl_mid_narrow_gear :
   cover property (@(posedge clk) disable iff (rst) gear_valid && gear_timing_lock);
   cp_tl_average_zero :
