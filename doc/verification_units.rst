@@ -2,15 +2,17 @@
 usher-demod: datapath unit test plan
 =========================================
 
-The nine combinational datapath units of section 10 of the specification each have
+The ten combinational datapath units of section 10 of the specification each have
 a unit test: a module-based testbench (``tests/unit/<unit>/tb_<unit>.sv``) that replays a
 vector file, and a generator (``tests/unit/<unit>/gen_<unit>.py``) that writes that file
 into ``build/unit_dp/`` at test time. Expected values come from the receiver model
 (``tests/model/usher_model.py``); the DCO table entries also come from floating point in
 the generator, independent of the model, and the generators of the bit NCO and the bit
 synchronizer write out the equations of sections 5.3 and 5.8 (the second-half flag, the
-phase clamp at mid) and stop where the model differs from them. The RTL is never asked
-for an expected value.
+phase clamp at mid) and stop where the model differs from them. The generator of the
+timing lock detector and gear takes its expected values from the equations of section 5.9
+alone, written out in the generator (no model function). The RTL is never asked for an
+expected value.
 
 .. contents::
    :local:
@@ -71,6 +73,7 @@ unit_costas_loop_pw20, \_pw28  PHASE_W=20, PHASE_W=28                    Verilat
 unit_bit_sync, \_icarus        defaults                                  Verilator, Icarus
 unit_bit_sync_pw20_smp16       PHASE_W=20, SMP_W=16                      Verilator
 unit_bit_sync_pw28             PHASE_W=28                                Verilator
+unit_timing_lock, \_icarus     (no parameters)                           Verilator, Icarus
 =============================  ========================================  =====================
 
 What each test covers
@@ -178,14 +181,39 @@ usher_bit_sync (seeds *bit-sync*, *bit-sync-clamp*)
    +-RATE_LIMIT with 500 random vectors near it. On a boundary strobe prev_abs_i takes
    the new magnitude while phase and rate pass; without a strobe everything passes.
    Decision at bit sums 0, -1, +-1, +-2 and both ends of ACC_W + 1 bits. 6,000 random.
-   The generator checks that each of these clamp and half-turn cases is met.
+   The generator checks that each of these clamp and half-turn cases is met. The timing
+   gear of 5.9 is not this unit's: usher_bit_sync takes the proportional shift as an
+   input, which these vectors already sweep over 0..31, and the gear that chooses it is
+   usher_timing_lock's (below), so the bit synchronizer needs no case of its own for it.
+
+usher_timing_lock (seeds *timing-lock*, *timing-lock-sequence*)
+   Expected values from the equations of 5.9, written out in the generator (no model
+   function). Detector: every pair of gate values -2048, -2047, -1000, -1, 0, 1, 1000,
+   2047 (every sign combination, zero as non-negative) at averages 0, 1, TL_ON, TL_OFF,
+   TL_INIT, TL_FULL - 1 and TL_FULL from both lock states; every average 0..TL_FULL with
+   and without a split from both lock states, so that the new average lands one below, on
+   and one above TL_ON (unlocked) and TL_OFF (locked), each threshold is also met from the
+   other state, and inside the band the state holds from both states; the restart value
+   TL_INIT, unlocked, split and not. Gear: every bit_kp 0..31 with timing_lock 0 and 1
+   (bit_kp 0, 1 and 2 give 0 in the wide gear, TL_GEAR_SHIFT = 2). 6,000 random vectors
+   over every port's full width. Chained sequences, where the testbench carries the
+   average and the flag from bit to bit and feeds the current flag to the gear: 3,000 bits
+   at split probability 1/2 from TL_INIT (stays unlocked); 3,000 at 0.045 from TL_INIT
+   (locks), then 2,000 at 1/2 (unlocks) and 2,000 at 0.045 (locks again); 400 unsplit
+   bits from TL_FULL (the average ends at 0) and 400 split bits from 0 (it stops at 992,
+   unlocked). The flag must hold its settled value over the last 1,000 (100) bits of each
+   run. The generator checks that each of these goals is met. A run replays 21,928
+   vectors, 10,800 of them chained sequence bits, with 4,200 settled-lock checks and all
+   64 gear inputs (the PASS line of unit_timing_lock and unit_timing_lock_icarus,
+   ``make test``).
 
 Not covered, and why
 ====================
 
 * Inputs that the datapath cannot produce are not driven: both strobes in one sample
   (section 5.3: at most one strobe per sample); a DCO value of -2048 (the table's
-  amplitude is 2047); normalized arms of -2048 (normalization saturates at +-2047), so
+  amplitude is 2047); normalized arms of -2048 (normalization saturates at +-2047;
+  the timing lock detector is the exception, below), so
   the frequency-aid and lock-detector inputs stay in +-2047 too; AGC gain codes above
   AGC_CODE_MAX (shifts 25..31 at the defaults); an AGC average above 4094 << 6 or a lock
   average outside +-2047 << 4 (each average moves towards a value inside that range); a
@@ -201,6 +229,11 @@ Not covered, and why
   the dump extremes are the corner (the generator requires the edges only where the
   dump range reaches them). The lower clamp of the initial code (0) is reached only with
   SMP_W = 8, so only unit_agc_smp8_pw20 checks it; the upper clamp is not reached there.
+* A second input outside what the pipeline gives is driven on purpose: gates of -2048 at
+  the timing lock detector, which normalization cannot give, so that the split is checked
+  over the port's width. That usher_demod keeps the timing lock values on mid strobes and
+  on samples without a strobe is not checked by unit_timing_lock; the bound
+  ``usher_timing_lock_checker`` checks it in usher_demod (below).
 * Parameter variants run in Verilator only; Icarus runs the default parameters.
 * No bound SystemVerilog checker is attached to these units; ``--assert`` is on but
   checks no unit property here. In usher_demod, ``usher_bit_timing_checker`` (bound by
@@ -212,4 +245,10 @@ Not covered, and why
   the step and otherwise the advanced phase; per channel, from its restart sample on and
   in the checker's own state, strobes alternating mid, boundary, mid, the phase each
   sample reads at P1 equal to the one its channel's previous sample wrote at P7, and the
-  flag it reads equal to the one the channel's strobes give.
+  flag it reads equal to the one the channel's strobes give. ``usher_timing_lock_checker``
+  (bound by the same file) checks usher_timing_lock on its ports in the pipeline (the
+  average step and its direction, both thresholds, the gear) and, per channel from its
+  restart sample on, the timing lock values of partition C: written on a strobe or
+  restart sample only, TL_INIT and 0 on a restart, held on a mid, the detector's update on
+  a boundary, read back by the unit, and the proportional shift at the timing filter on a
+  mid equal to the gear of the channel's bit_kp and the lock it read.
