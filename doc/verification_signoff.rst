@@ -24,8 +24,8 @@ guarantee (stated in the harness as ``assume``), and states the properties again
 reference written from the specification. The proofs run in prove mode: ABC's PDR engine
 (property-directed reachability, an inductive method that finds its own strengthening
 invariant) for the clocked units, k-induction (``smtbmc``) for the frame synchronizer,
-for the frame buffer and frame out at more than one channel (1.2) and for the bit-timing
-loop (1.4). The designs are proved
+for the frame buffer and frame out at more than one channel (1.2), for the bit-timing
+loop (1.4) and for the timing lock detector (1.5). The designs are proved
 as they are, latch-based clock gates included: the ``multiclock`` mode
 of SymbiYosys models the clock as a signal that toggles in every solver step
 (``tests/formal/formal_clock_toggle.v``). A proof passes only on SymbiYosys' own ``DONE
@@ -37,7 +37,8 @@ clocked ``assert property`` of one expression, so every formal property is writt
 way, and again as concurrent SVA in a bound checker (``tests/checkers/``) that runs in
 Verilator in every test that binds it (the top-level tests bind all checkers); of the
 bit-timing properties (1.4) those the twin column of 1.4 names have theirs in
-usher_bit_timing_checker, the others none.
+usher_bit_timing_checker, the others none, and of the timing-lock properties (1.5) those
+the twin column names have theirs in usher_timing_lock_checker, the others none.
 
 Parameters. The properties below do not depend on the number of channels or the frame
 length, so the proofs use small legal values: CHANNELS = 3 for the control path (two
@@ -47,7 +48,8 @@ at CHANNELS = 2 (MAXLEN = 2 and 5), 3 and 8 (MAXLEN = 5) by k-induction (1.2), M
 with the default SYNC_ERRS = 2 and MISS_LIMIT = 3 for the frame synchronizer, CHANNELS = 1
 at SYNC_ERRS = 0, 2 and 7 for the sync-word check (1.3), and
 DEPTH = 1, 2, 3 and 4 for the FIFO module (3 is not a power of two, so the pointer wrap
-differs), and PHASE_W = 20, 24 and 28 for the bit-timing loop (1.4). From two channels
+differs), and PHASE_W = 20, 24 and 28 for the bit-timing loop (1.4); the timing lock
+detector has no parameter of its own and is proved at the widths of the defaults (1.5). From two channels
 on, the frame-buffer and frame-out proofs cover the selection of a channel's page state by the word's channel number, the channel bits of the RAM
 address, and the words and descriptors of several channels sharing the write queue and the
 descriptor FIFO; the frame-buffer and pipeline checkers also check those in Verilator at
@@ -56,16 +58,12 @@ descriptor FIFO; the frame-buffer and pipeline checkers also check those in Veri
 1.1 Properties
 --------------
 
-Result (``make formal`` on the tree with the bit-timing proof, with ``JOBS=2`` while other
-builds kept the 8-core machine's load average between 8 and 11): all 24 runs pass, 22
-proofs and the two cover runs, in 658 s. Control path 319 s, frame-sync cover 252 s, frame
-out at 8 channels 221 s, frame buffer at 8 channels 143 s, sync-word check at SYNC_ERRS = 7
-85 s, frame out at one channel 50 s, bit-timing cover 19 s, bit-timing proofs 5, 10 and
-11 s (PHASE_W = 20, 24 and 28), the other fourteen 1 to 35 s (frame sync 3 s). The four
-bit-timing runs were run again through the target's rules after bt_phase_floor_in_channel
-and the cover task's error range were added: all pass, 6, 11 and 11 s, cover 14 s. The
-release run before the bit-timing proof, with ``JOBS=3`` at a load of 9 to 10, took 321 s
-for its 19 proofs (control path 234 s). The SVA twin
+Result (``make formal`` in the ``.ci/run`` of this tree): FILL_FROM_CI. The target has 26
+runs, 23 proofs and 3 cover runs (frame sync, bit-timing loop, timing lock detector). In a
+run of ``make formal JOBS=2`` on this RTL before that run, on the shared 8-core machine,
+all 26 passed in 321 s: control path 128 s, frame-sync cover 140 s, frame out at 8
+channels 119 s, frame buffer at 8 channels 67 s, bit-timing cover 13 s, bit-timing proofs
+4, 4 and 6 s (PHASE_W = 20, 24 and 28), timing lock 1 s, timing-lock cover 3 s. The SVA twin
 column names
 the concurrent assertion of the bound checker that states the same property in Verilator
 (checker file, assertion).
@@ -190,7 +188,12 @@ usher_bit_nco       bt_nco_sum_not_negative,             bit_sum >= 0; boundary,
                     bt_nco_second_half                   NCO's equations
 usher_bit_sync      bt_phase_at_mid,                     at mid bit_phase_next = clamp(advanced + step, 0,    usher_bit_timing_checker: a_bt_phase_next_at_mid,
                     bt_phase_without_mid                 2^PHASE_W - 1), the step from any timing error and   a_bt_phase_next_pass
-                                                         bit_kp; without mid the advanced phase
+                                                         the gear's shift of any bit_kp; without mid the
+                                                         advanced phase
+usher_timing_lock   bt_gear (formal_bit_timing)          the shift at the timing filter is the gear's:        usher_timing_lock_checker: a_tl_gear_at_mid (per
+                                                         bit_kp with timing_lock set, max(bit_kp -            channel, with the lock its mid read)
+                                                         TL_GEAR_SHIFT, 0) with it clear, timing_lock free
+                                                         in every sample
 usher_bit_sync      bt_phase_floor_in_channel            with a timing error the detector can give (-2047 or  (none)
                                                          more), the phase after a step at mid stays at or
                                                          above 2^(PHASE_W-12): in a channel only the upper
@@ -212,6 +215,26 @@ bit-timing loop     bt_cover_retarded_mid,               reached from the restar
                     bt_cover_suppressed_crossing,        puts the phase below the half turn, the second       cp_bit_second_half_below_half (make coverage)
                     bt_cover_boundary_after_suppressed   crossing of the half turn with the flag set and no
                     (cover task, run bit_timing_cover)   strobe, and the boundary that ends that bit
+usher_timing_lock   tl_average_next,                     the boundary update of the average equals the        usher_timing_lock_checker: a_tl_average_step
+                    tl_average_in_range                  specification's, computed without wrap, and stays
+                                                         in 0 .. TL_FULL (harness formal_timing_lock)
+usher_timing_lock   tl_step_floor, tl_towards_full,      the step is the distance to the split level over     a_tl_average_toward_level (the direction)
+                    tl_towards_zero                      2^TL_AVG_SHIFT, rounded towards minus infinity;
+                                                         never away from that level, never past it
+usher_timing_lock   tl_split_raises,                     a split bit raises the average unless the step       (none)
+                    tl_split_holds_at_top,               rounds to 0 at the top, where it holds; a bit
+                    tl_unsplit_lowers,                   without a split lowers it unless it is 0, where it
+                    tl_unsplit_holds_at_zero             stays
+usher_timing_lock   tl_lock_on, tl_lock_off,             hysteresis: unlocked, the lock sets below TL_ON;     a_tl_lock_on, a_tl_lock_off
+                    tl_lock_next                         locked, it holds below TL_OFF
+usher_timing_lock   tl_gear_locked, tl_gear_unlocked     bit_kp_gear is bit_kp locked and max(bit_kp -        a_tl_gear
+                                                         TL_GEAR_SHIFT, 0) unlocked, for every 5-bit bit_kp
+usher_timing_lock   tl_lock_band                         after a restart the stored lock agrees with the      (none)
+                                                         stored average: locked only below TL_OFF, unlocked
+                                                         only at or above TL_ON
+usher_timing_lock   tl_cover_lock,                       reached from the restart state: the boundary that    cover points cp_tl_lock_set, cp_tl_lock_cleared
+                    tl_cover_unlock_after_lock (cover    locks the timing (step 42) and, after a lock, the    (make coverage)
+                    task, run timing_lock_cover)         boundary that unlocks it (step 48)
 ==================  ===================================  ===================================================  ====================================================
 
 Assumptions (environment of each harness):
@@ -238,10 +261,13 @@ Assumptions (environment of each harness):
   names its channel, page and index; any sink.
 * FIFO: none.
 * bit-timing loop: the bit-rate word inside [BIT_RATE_MIN, BIT_RATE_MAX] in every sample
-  and the first sample's rate integrator inside its clamp; restart, bit_kp, bit_ki and the
-  timing error free in every sample; any state of bit_phase and bit_second_half. The cover
+  and the first sample's rate integrator inside its clamp; restart, bit_kp, bit_ki,
+  timing_lock and the timing error free in every sample; any state of bit_phase and bit_second_half. The cover
   task also assumes one restart, at the first sample, the 64 kbit/s word and a timing error
   inside the detector's range, -2047 .. 2047.
+* timing lock detector: none; restart, boundary, both normalized sums and bit_kp free in
+  every sample, the two context fields from any value. The cover task also assumes one
+  restart, at the first sample.
 
 What the unit proofs do not cover: the write of a queued word into the RAM can meet a
 FULL page only if the write queue has not drained before the frame's close, which the
@@ -367,13 +393,13 @@ there: the k top bits of the mismatch word are zero, so that half never counts 1
 -------------------
 
 The harness ``formal_bit_timing.sv`` (runs ``bit_timing_pw20``, ``_pw24``, ``_pw28`` and
-``bit_timing_cover`` of ``bit_timing.sby``) composes usher_bit_nco and the filter of
-usher_bit_sync as one channel's timing loop: bit_phase, bit_second_half and
+``bit_timing_cover`` of ``bit_timing.sby``) composes usher_bit_nco, the gear of
+usher_timing_lock and the filter of usher_bit_sync as one channel's timing loop: bit_phase, bit_second_half and
 bit_rate_adjust are harness registers written back at every sample, as partition A is,
 and one clock step is one sample of the channel. In every sample the inputs are free: a
 restart (the sample uses the initial context, all zero, as after a cfg write), a bit-rate
 word anywhere in [BIT_RATE_MIN, BIT_RATE_MAX] of the PHASE_W in use, bit_kp and bit_ki of
-any 5-bit value, and a timing error of any TED_W value (wider than the detector's
+any 5-bit value, timing_lock (the gear's input) of either value, and a timing error of any TED_W value (wider than the detector's
 -2047 .. 2047). Settings that change at every sample include settings held between cfg
 writes. The registers start from any value, the rate integrator inside its clamp (assumed
 in the first step only and proved to stay there), so one proof covers the restart state
@@ -434,7 +460,41 @@ usher_demod) states part of them again as concurrent SVA on the pipeline's P1 an
 signals (the twin column above), in every top-level and loopback build; the mid and
 boundary order it checks per channel from the channel's restart sample on, with the
 channel's context written back by the pipeline, which this proof leaves out. The window
-bounds, the rate integrator and the floor of the phase in a channel have no twin.
+bounds, the rate integrator and the floor of the phase in a channel have no twin. The
+gear's timing_lock is free here, so the proof holds in both gears; the detector that sets
+it is proved in 1.5.
+
+1.5 Timing lock detector
+------------------------
+
+The harness ``formal_timing_lock.sv`` (runs ``timing_lock`` and ``timing_lock_cover`` of
+``timing_lock.sby``) holds usher_timing_lock with partition C's two timing fields in
+harness registers, as usher_demod holds them: a restart gives TL_INIT and unlocked, a
+boundary writes the detector's update back, any other sample keeps the values (a mid and
+a sample without a strobe are the same to the detector, so the harness needs no other
+strobe). In every sample restart, boundary, both normalized sums (any NORM_W value, -2048
+included) and bit_kp are free, and the registers start from any value, so the prove run
+(k-induction, ``smtbmc`` with bitwuzla, depth 2) covers the restart state and any state;
+tl_lock_band holds from a restart on. The reference is written from the specification's
+Timing lock detector and gear, in arithmetic wide enough for no wrap, and states the
+gear as max(bit_kp - TL_GEAR_SHIFT, 0) with the difference taken signed. The cover run
+starts from the restart state (one restart, at the first sample): 42 unsplit bits from
+TL_INIT lock the timing (step 42), 6 split bits then unlock it (step 48; depth 60).
+
+What this proof does not cover: usher_demod's write-back of the two fields through the
+pipeline and the P6-to-P7 register that carries the gear's shift to the timing filter
+(the harness writes the fields back itself and reads the gear at once);
+``usher_timing_lock_checker`` checks both in Verilator, per channel from its restart
+sample on (a_tl_ctx_write_enable, a_tl_ctx_restart_initial, a_tl_ctx_hold,
+a_tl_ctx_boundary, a_tl_unit_reads_context, a_tl_unit_gear_reads_lock,
+a_tl_gear_at_mid), in every top-level and loopback build. The split and band properties
+without a twin (1.1) are not in the checker.
+
+Deliberate test bugs, applied by hand to copies of the RTL (not a make target): a gear
+one shift wide (max(bit_kp - 1, 0) while unlocked) fails tl_gear_unlocked and bt_gear
+(PHASE_W = 24), and fires a_tl_gear in top_smoke. Five planted faults against the bound
+checker, each in a copy, fired a named assertion of usher_timing_lock_checker in
+top_smoke.
 
 2. make coverage
 ================
@@ -446,7 +506,7 @@ the test rules of the other fragments, and runs each with a coverage file named 
 top-level tests top_smoke, top_reset, top_sync_in_payload and top_one_channel, and one run
 of each unit bench at its default parameters, plus the CHANNELS = 1 builds of the issue
 stage and the cfg store and the frame-sync bench at SYNC_ERRS 0, MISS_LIMIT 1, MAXLEN 1
-(30 runs). Every run must pass. ``tests/coverage/coverage_report.py`` merges the points of
+(32 runs). Every run must pass. ``tests/coverage/coverage_report.py`` merges the points of
 all runs per file of ``rtl/`` over all instances: a line counts once and is covered when a
 point whose statement range spans it was reached in any run; a branch is an if or else
 arm, a case arm or a ``?:`` arm. The target fails below 90 % of the lines or of the
@@ -461,9 +521,10 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage`` in the ``.ci/run`` of this tree on a clean clone, with the
-two-sided timing step at mid): lines 553 of 554 (99.8 %), branches 267 of 269 (99.3 %),
-all 39 cover points of the plan hit. The two
+Result (``make coverage`` in the ``.ci/run`` of this tree on a clean clone): FILL_FROM_CI.
+The table below and the hit counts of 2.2 are those of ``make coverage JOBS=2`` on this
+RTL and test list before that run: 32 runs, all passed; lines 563 of 564 (99.8 %),
+branches 279 of 281 (99.3 %), all 45 cover points of the plan hit. The two
 branches of the mixer's limit are reached only below SMP_W = 12, by the mixer run at
 SMP_W = 8; without it the branches were 253 of 257 (98.4 %).
 
@@ -479,7 +540,7 @@ usher_clock_gate.v    3/3 100.0 %        2/2 100.0 %
 usher_costas_loop.v   6/6 100.0 %        10/10 100.0 %
 usher_ctx_rf.v        2/2 100.0 %        (none)
 usher_dco.v           28/28 100.0 %      10/10 100.0 %
-usher_demod.v         124/124 100.0 %    25/25 100.0 %
+usher_demod.v         129/129 100.0 %    29/29 100.0 %
 usher_fifo.v          23/23 100.0 %      13/13 100.0 %
 usher_fletcher.v      12/12 100.0 %      16/16 100.0 %
 usher_fll.v           1/1 100.0 %        2/2 100.0 %
@@ -492,7 +553,8 @@ usher_mixer.v         2/2 100.0 %        4/4 100.0 %
 usher_out_reg.v       15/15 100.0 %      8/8 100.0 %
 usher_ram_1p.v        6/6 100.0 %        4/4 100.0 %
 usher_status.v        11/11 100.0 %      5/5 100.0 %
-total                 553/554 99.8 %     267/269 99.3 %
+usher_timing_lock.v   5/5 100.0 %        8/8 100.0 %
+total                 563/564 99.8 %     279/281 99.3 %
 ====================  =================  ==============
 
 Not reached, and not excluded, since a test could reach them:
@@ -514,79 +576,88 @@ run elaborates has no point.
 
 The cover properties are in ``tests/coverage/usher_cover_*.sv``, bound by
 ``tests/coverage/usher_bind_cover.sv`` into usher_demod, usher_issue, usher_cfg_store and
-the frame-sync and bit-synchronizer unit benches (whose units are combinational), and
-compiled only into the coverage builds. ``tests/coverage/cover_points.txt`` is the plan's
-list. Hit counts summed over the 30 runs (``make coverage``):
+the frame-sync, bit-synchronizer and timing-lock unit benches (whose units are
+combinational), and compiled only into the coverage builds.
+``tests/coverage/cover_points.txt`` is the plan's list. Hit counts summed over the 32 runs
+(``make coverage``, the run named in 2.1):
 
 ===============================  =========  ==========================================================
 cover point                      hits       what it shows
 ===============================  =========  ==========================================================
-cp_fs_scan_to_check              348        SCAN to CHECK on a match
-cp_fs_scan_to_check_inverted     208        SCAN to CHECK on an inverted match (polarity flip)
-cp_fs_check_to_verify            203        CHECK to VERIFY
-cp_fs_check_to_scan              427        CHECK back to SCAN
-cp_fs_verify_to_lock             127        VERIFY to LOCK
-cp_fs_verify_to_scan             278        VERIFY back to SCAN
-cp_fs_lock_hit                   496        LOCK, sync word at the boundary
-cp_fs_lock_inverted_hit          52         LOCK, inverted sync word (polarity flip)
-cp_fs_lock_miss                  155        LOCK, sync word missed, LOCK kept
-cp_fs_lock_to_scan               194        LOCK back to SCAN after MISS_LIMIT misses (not at a false-lock exit)
-cp_fs_lock_false_exit            not run    LOCK back to SCAN at the FALSE_LOCK_FRAMES-th suspect frame
-cp_fs_suspect_count_reset        not run    LOCK kept at a frame that is not suspect, suspect count cleared
-cp_fs_suspect_at_0               not run    suspect frame in LOCK at suspect count 0
-cp_fs_suspect_at_1               not run    suspect frame in LOCK at suspect count 1
-cp_fs_suspect_at_2               not run    suspect frame in LOCK at suspect count 2
-cp_agc_gain_down                 6          AGC code one step up (less gain)
-cp_agc_gain_up                   415        AGC code one step down (more gain)
+cp_fs_scan_to_check              455        SCAN to CHECK on a match
+cp_fs_scan_to_check_inverted     250        SCAN to CHECK on an inverted match (polarity flip)
+cp_fs_check_to_verify            283        CHECK to VERIFY
+cp_fs_check_to_scan              551        CHECK back to SCAN
+cp_fs_verify_to_lock             189        VERIFY to LOCK
+cp_fs_verify_to_scan             359        VERIFY back to SCAN
+cp_fs_lock_hit                   803        LOCK, sync word at the boundary
+cp_fs_lock_inverted_hit          94         LOCK, inverted sync word (polarity flip)
+cp_fs_lock_miss                  233        LOCK, sync word missed, LOCK kept
+cp_fs_lock_to_scan               327        LOCK back to SCAN after MISS_LIMIT misses (not at a false-lock exit)
+cp_fs_lock_false_exit            35         LOCK back to SCAN at the FALSE_LOCK_FRAMES-th suspect frame
+cp_fs_suspect_count_reset        170        LOCK kept at a frame that is not suspect, suspect count cleared
+cp_fs_suspect_at_0               77         suspect frame in LOCK at suspect count 0
+cp_fs_suspect_at_1               37         suspect frame in LOCK at suspect count 1
+cp_fs_suspect_at_2               23         suspect frame in LOCK at suspect count 2
+cp_agc_gain_down                 3          AGC code one step up (less gain)
+cp_agc_gain_up                   403        AGC code one step down (more gain)
 cp_fll_to_costas                 33         carrier lock asserts: frequency aid hands over to Costas
-cp_err_sample_channel            400,857    sample of a channel at or above CHANNELS
-cp_err_cfg_channel               840        cfg write of a channel at or above CHANNELS
-cp_err_cfg_frame_len_zero        886        enabling cfg write with frame length 0
-cp_err_cfg_frame_len_long        1,787      enabling cfg write with frame length above MAXLEN
-cp_err_cfg_rate_low              1,053      enabling cfg write with a rate word below BIT_RATE_MIN
-cp_err_cfg_rate_high             2,252      enabling cfg write with a rate word above BIT_RATE_MAX
-cp_err_cfg_sync_same_limit       not run    enabling cfg write, sync word of d_k <= SYNC_ERRS at a k
-cp_err_cfg_sync_inverted_limit   not run    enabling cfg write, sync word of d_k + k >= 32 - SYNC_ERRS
-cp_err_cfg_sync_beyond_first     not run    enabling cfg write, sync word passing k = 1, failing at a k >= 2
-cp_cfg_disable_write             1,760      cfg write that disables a channel
+cp_err_sample_channel            400,748    sample of a channel at or above CHANNELS
+cp_err_cfg_channel               812        cfg write of a channel at or above CHANNELS
+cp_err_cfg_frame_len_zero        920        enabling cfg write with frame length 0
+cp_err_cfg_frame_len_long        1,764      enabling cfg write with frame length above MAXLEN
+cp_err_cfg_rate_low              1,164      enabling cfg write with a rate word below BIT_RATE_MIN
+cp_err_cfg_rate_high             2,295      enabling cfg write with a rate word above BIT_RATE_MAX
+cp_err_cfg_sync_same_limit       869        enabling cfg write, sync word of d_k <= SYNC_ERRS at a k
+cp_err_cfg_sync_inverted_limit   648        enabling cfg write, sync word of d_k + k >= 32 - SYNC_ERRS
+cp_err_cfg_sync_beyond_first     809        enabling cfg write, sync word passing k = 1, failing at a k >= 2
+cp_cfg_disable_write             1,727      cfg write that disables a channel
 cp_overrun_drop                  1          frame dropped whole for lack of a free page
-cp_cfg_apply_deferred_in_flight  939        held cfg write waits for a sample of its channel in flight
-cp_hazard_stall                  5,777,404  head sample waits on the hazard rule
-cp_skid_full                     5,488,211  skid full, s_smp_ready low
-cp_disabled_sample_dropped       654        sample of a disabled channel removed at the head
+cp_cfg_apply_deferred_in_flight  853        held cfg write waits for a sample of its channel in flight
+cp_hazard_stall                  5,779,212  head sample waits on the hazard rule
+cp_skid_full                     5,491,237  skid full, s_smp_ready low
+cp_disabled_sample_dropped       552        sample of a disabled channel removed at the head
 cp_status_record_dropped         5          status record with a nonzero dropped count
-cp_back_to_back_frames           6          first word right after another frame's last word
-cp_sink_stall_mid_frame          129        sink stall inside a frame
-cp_bit_retard_below_half         5,415      timing step at mid retards the phase from the half turn to below it
+cp_back_to_back_frames           5          first word right after another frame's last word
+cp_sink_stall_mid_frame          121        sink stall inside a frame
+cp_bit_retard_below_half         5,399      timing step at mid retards the phase from the half turn to below it
 cp_bit_phase_clamp_zero          251        timing step at mid clamped at the phase floor 0 (bit-synchronizer bench)
-cp_bit_second_half_below_half    4,922      bit_second_half set, phase below the half turn (no mid at its crossing)
+cp_bit_second_half_below_half    5,051      bit_second_half set, phase below the half turn (no mid at its crossing)
+cp_tl_lock_set                   36         timing lock set at a boundary (narrow gear from next mid)
+cp_tl_lock_cleared               2          timing lock cleared at a boundary (unit bench only)
+cp_tl_mid_wide_gear              1,858      mid, timing unlocked, bit_kp >= TL_GEAR_SHIFT (wide gear)
+cp_tl_mid_narrow_gear            44,815     mid, timing locked: the proportional shift is bit_kp
+cp_tl_average_zero               43,549     timing lock average updated to 0 (bits without a split)
+cp_tl_average_top                554        average at its top, TL_FULL - 31 .. TL_FULL (unit bench)
 ===============================  =========  ==========================================================
 
 The five false-alignment points (``cp_fs_lock_false_exit``, ``cp_fs_suspect_count_reset``,
-``cp_fs_suspect_at_0`` .. ``_2``) are newer than the last ``make coverage`` run; in coverage
-builds of unit_frame_sync and unit_frame_sync_p0 alone (the rules of ``make coverage``, two
-of its runs) they were hit 35, 170, 77, 37 and 23 times. ``cp_fs_lock_to_scan`` now leaves
-out the false-lock exit; its sum above was measured before that exit existed.
-
+``cp_fs_suspect_at_0`` .. ``_2``) are hit only in unit_frame_sync and unit_frame_sync_p0
+(22 and 13 false-lock exits); no top-level run of the list locks on a false alignment.
 The three ``cp_err_cfg_sync_`` points (the sync-word check at k = 1 .. 8, Configuration)
-are newer than the last ``make coverage`` run, so their sums are not measured; in coverage
-builds of unit_cfg_store and unit_ctrl_bind alone (the rules of ``make coverage``, two of
-its 30 runs) they were hit 304, 222 and 284 times.
+are hit only in the cfg-store benches (unit_cfg_store, unit_cfg_store_accepted_bad and
+unit_cfg_store_ch1).
 
 The three ``cp_bit_`` points (the timing step at mid that retards as well as advances,
-specification Bit NCO and Bit synchronizer) are newer than the other sums; theirs come
-from ``make coverage`` on the tree with the second-half flag (31 runs, all passed; lines
-553 of 554, branches 267 of 269, 39 points hit). The retard below the half turn was hit
-568, 1,722, 2,348 and 280 times in top_smoke, top_reset, top_sync_in_payload and
-top_one_channel, 3 times in unit_ctrl_bind and 494 times in unit_bit_sync; the suppressed
-crossing 568, 1,722, 2,349, 280 and 3 times in the same top-level runs and unit_ctrl_bind:
-every retard is followed by at least one such sample, so in these runs (the top-level ones
-at 64 kbit/s) all retards but one left exactly one sample below the half turn.
-The floor of the phase clamp is out of a channel's reach (at mid the phase is at least
-2^(PHASE_W-1) and the largest retard leaves 2^(PHASE_W-12)), so its 251 hits are all
-unit_bit_sync's, whose vectors drive phases below the half turn at mid;
+specification Bit NCO and Bit synchronizer): the retard below the half turn was hit 513,
+1,836, 2,275 and 276 times in top_smoke, top_reset, top_sync_in_payload and
+top_one_channel, 5 times in unit_ctrl_bind and 494 times in unit_bit_sync; the suppressed
+crossing 538, 1,928, 2,302, 276 and 7 times in the same top-level runs and
+unit_ctrl_bind. The floor of the phase clamp is out of a channel's reach (at mid the phase
+is at least 2^(PHASE_W-1) and the largest retard leaves 2^(PHASE_W-12)), so its 251 hits
+are all unit_bit_sync's, whose vectors drive phases below the half turn at mid;
 ``usher_cover_demod`` is bound into that bench for it, with its other inputs held
 inactive.
+
+The six ``cp_tl_`` points (specification, Timing lock detector and gear): the lock is set
+33 times in the four top-level runs and 3 times on the unit bench's chained sequences;
+the mids in either gear and the average at 0 come from the top-level runs (the wide gear
+also 81 times in unit_ctrl_bind), the average at 0 also from the unit bench.
+``cp_tl_lock_cleared`` and ``cp_tl_average_top`` are hit only on the unit bench's
+chained sequences and vectors (``usher_cover_timing_lock`` is bound into tb_timing_lock
+for them): no channel run of the list clears a timing lock, as none has a line poor
+enough, and none has the long run of split bits that takes a channel's average into the
+top band (992 .. 1023; from TL_INIT such a run stops at 992).
 
 Most counts come from the unit benches, which drive these cases on purpose; the overrun
 drop is hit once, in unit_ctrl_bind, so the plan's point is met with no margin: no other
@@ -608,31 +679,29 @@ cycle watchdog); a build error, a wall-clock time-out (``MUTANTS_TIMEOUT``, 600 
 crash or a row that does not apply is not a kill. Rows not killed fail the target unless
 waived in the table with their reason, at most two.
 
-Result (``make mutants``: PASS, 29 killed, 1 waived, 0 not killed; 218 s on this machine
-with other jobs running, 361 s in an earlier run under a heavier load; the same result on
-the tree with the false-alignment rule, whose new lines moved the statements of eight rows
-in ``usher_frame_sync.v`` and ``usher_demod.v``: the table file follows them, the faults
-are the same). The line column below is from an earlier tree and is not the
-present line of every row; ``tests/mutants/mutants.tsv`` holds each statement's present
-line:
+Result (``make mutants`` in the ``.ci/run`` of this tree): FILL_FROM_CI. The rows were
+drawn from the released RTL; ``tests/mutants/mutants.tsv`` names each faulted statement at
+its line in this tree, which the line column below gives (c11, the lock hold of
+usher_demod, is at line 1215, after the timing lock detector's lines). No row was added
+for usher_timing_lock:
 
 ===  ==================  ====  ========  =================  =============================================
 id   unit                line  kind      test               result
 ===  ==================  ====  ========  =================  =============================================
-c01  usher_frame_sync    148   control   unit_frame_sync    killed (bit count against the model)
-c02  usher_issue         163   control   unit_issue         killed (issue against the reference)
-c03  usher_cfg_store     133   control   unit_cfg_store     killed (bound checker a_not_ready_while_held)
+c01  usher_frame_sync    132   control   unit_frame_sync    killed (bit count against the model)
+c02  usher_issue         175   control   unit_issue         killed (issue against the reference)
+c03  usher_cfg_store     163   control   unit_cfg_store     killed (bound checker a_not_ready_while_held)
 c04  usher_frame_buffer  247   control   unit_frame_out     survived; waived as equivalent (below)
-c05  usher_frame_sync    97    control   unit_frame_sync    killed (shift register against the model)
+c05  usher_frame_sync    117   control   unit_frame_sync    killed (shift register against the model)
 c06  usher_frame_sync    172   control   unit_frame_sync    killed (polarity against the model)
-c07  usher_frame_sync    144   control   unit_frame_sync    killed (inverted match at the error limit)
+c07  usher_frame_sync    128   control   unit_frame_sync    killed (inverted match at the error limit)
 c08  usher_status        96    control   unit_status        killed (bound checker, drop count)
-c09  usher_issue         209   control   unit_issue         killed (issue against the reference)
-c10  usher_frame_sync    213   control   unit_frame_sync    killed (miss count after an inverted hit)
-c11  usher_demod         1125  control   top_smoke          killed (lock against the model's events)
-c12  usher_issue         243   control   unit_issue         killed (s_smp_ready against the reference)
+c09  usher_issue         221   control   unit_issue         killed (issue against the reference)
+c10  usher_frame_sync    218   control   unit_frame_sync    killed (miss count after an inverted hit)
+c11  usher_demod         1215  control   top_smoke          killed (lock against the model's events)
+c12  usher_issue         255   control   unit_issue         killed (s_smp_ready against the reference)
 c13  usher_frame_buffer  182   control   unit_frame_out     killed (bound frame-buffer checker)
-c14  usher_frame_sync    212   control   unit_frame_sync    killed (polarity after an inverted hit)
+c14  usher_frame_sync    217   control   unit_frame_sync    killed (polarity after an inverted hit)
 c15  usher_frame_sync    192   control   unit_frame_sync    killed (state after a missed CHECK word)
 d01  usher_carrier_lock  49    datapath  unit_carrier_lock  killed (model vectors)
 d02  usher_carrier_lock  48    datapath  unit_carrier_lock  killed (model vectors)
@@ -665,12 +734,13 @@ stands; it is kept as written (a design change is not this table's business).
 4. What was run
 ===============
 
-Run for these figures, on the released RTL, on this 8-core machine while other jobs
-shared it: ``make formal`` (131 s), ``make coverage`` (392 s; its 30 runs all passed),
-``make mutants`` (218 s, PASS with c04 waived; the same verdicts for every row in an
-earlier run of 361 s before the waiver was entered, when the target failed on c04). Separately, by hand: the deliberate faults of section 1 against the
-formal harnesses, the frame-buffer proof on the c04 copy and on its control fault, and
-the four top-level tests of the coverage list with the twin checkers bound (they passed).
+Run for these figures, on this tree's RTL, on this 8-core machine while other jobs shared
+it: ``make formal``, ``make coverage`` and ``make mutants`` of the ``.ci/run``
+(FILL_FROM_CI: verdicts and run times); before it, ``make formal JOBS=2`` (26 runs passed,
+321 s; 1.1) and ``make coverage JOBS=2`` (32 runs passed; 2.1 and 2.2). Separately, by
+hand: the deliberate faults of section 1 against the formal harnesses (those of 1.5
+included), the frame-buffer proof on the c04 copy and on its control fault, and the four
+top-level tests of the coverage list with the twin checkers bound (they passed).
 Not run here: the three targets together under ``make -j3`` on an idle machine (the CI
 figure), the loop, loopback, BER and use-case scenarios with the new twin checkers bound
 (those scenarios bind every checker of ``tests/checkers/`` and are run by ``make test``),
