@@ -85,6 +85,16 @@ usher_bit_timing           usher_bind_datapath.sv): at P1 a mid only with the ch
 _checker.sv                bit_second_half clear, at most one strobe, the flag's equation;
                            at P7 the phase written by the clamp at mid; per channel the
                            strobes alternate mid, boundary from the restart sample on
+tests/checkers/            timing-lock checker bound into usher_demod (by
+usher_timing_lock          usher_bind_datapath.sv): on the unit's ports the average step
+_checker.sv                and its direction, both thresholds and the gear; per channel
+                           from its restart sample on, partition C written exactly on a
+                           strobe or restart sample, TL_INIT and unlocked at a restart,
+                           both timing values held at a mid and updated by the detector
+                           at a boundary, the unit reading the channel's values, and the
+                           shift at the timing filter on a mid equal to the gear of the
+                           channel's bit_kp and the lock it read; at start-up, partition
+                           C's width against its table in the specification
 =========================  ===============================================================
 
 2. Bus-functional models and monitor
@@ -586,6 +596,17 @@ top_timing_pullin_1k   ``top_timing_pullin_1k.json``, use case 2 at 1 kbit/s whe
                        million cycles. LOCK within 256 bit periods plus three frames on every
                        channel (``lock_limit``), frames, truth, status records one for one,
                        lock events at the model's samples.
+top_timing_pullin_64k  ``top_timing_pullin_64k.json``, use case 2 at 64 kbit/s from a line
+                       timing near half a bit, where the narrow timing row holds the strobe
+                       near the early-late detector's null (5.5): 8 channels at 64 kbit/s
+                       (the settings table's row), N = 1 to 4, the line timing 0.462 to
+                       0.544 bit from the bit edge, carrier offsets -137 to +157 Hz,
+                       amplitudes 279 to 532 LSB, Eb/N0 12 dB, no timing offset or drift,
+                       133 to 261 random lead bits, steady multiplexer of 8 slots with every
+                       slot taken, 10 % sink stalls, 12 ms, 0.5 million cycles. LOCK within
+                       256 bit periods plus three frames on every channel (``lock_limit``),
+                       frames, truth, status records one for one, lock events at the
+                       model's samples.
 =====================  ======================================================================
 
 Seeds are named in the scenario files: the transmitter and multiplexer seed (``seed``),
@@ -677,6 +698,11 @@ top_timing_pullin_1k   LOCK after 259.4, 260.4 and 385.3 bit periods on channels
                        (budgets 496 and 544); 28 frames matched, 0 gap cycles, s_smp_ready
                        never low; 24,540,033 cycles in 333 s of test time (212 s of
                        simulator CPU time)
+top_timing_pullin_64k  LOCK after 439.5, 481.5, 415.5 and 420.5 bit periods on channels 7, 0,
+                       5 and 6 (budgets 496, 544, 592 and 640) and after 390.5 to 524.5 on
+                       the other four (budgets 544 to 640); 20 frames and 36 status records
+                       matched, 0 gap cycles, s_smp_ready never low; 500,036 cycles in
+                       FILL_FROM_TEST s of test time
 =====================  ======================================================================
 
 5.1 Cycle slips, sync-word errors and MISS_LIMIT
@@ -935,13 +961,15 @@ on the recovery check alone. Every frame and status record matched that model (9
 boundary" (5 of 5 and 3 of 7 channels, FAIL). With this tree's model the
 expected-frames step already fails on ``recovered``.
 
-5.5 Timing pull-in at 1 kbit/s
-------------------------------
+5.5 Timing pull-in at 1 and 64 kbit/s
+-------------------------------------
 
-``top_timing_pullin_1k`` takes the LOCK budget of use case 2 to the top level at the rate
-and timing phase where the timing loop pulls in longest (specification, Bit synchronizer:
-the step at mid retards as well as advances the bit NCO). At 1 kbit/s a line whose bit
-edge lies 0.5 to 0.6 bit from the receiver's initial boundary (``timing_phase``) starts
+``top_timing_pullin_1k`` and ``top_timing_pullin_64k`` take the LOCK budget of use case 2
+to the top level at the timing phase where the timing loop pulls in longest, at 1 kbit/s
+(specification, Bit synchronizer: the step at mid retards as well as advances the bit
+NCO) and at 64 kbit/s, where the narrowest proportional timing gain holds the strobe
+near the detector's null (specification, Timing lock detector and gear). At 1 kbit/s a
+line whose bit edge lies 0.5 to 0.6 bit from the receiver's initial boundary (``timing_phase``) starts
 the early-late gate near the unstable zero of its error curve, and the loop has to move
 the boundary by about half a bit. The model loop check ``model_loop_lock_1k`` (doc/verification_loops.rst) measures
 the same budget on 800 such links in the receiver model; this scenario runs seven of them
@@ -971,6 +999,49 @@ every LOCK in time. Checks: the scoreboard's lock time against 256 bit periods p
 enable (``lock_limit``), lock events, frames and status records against the model, frames
 marked good against the truth.
 
+At 64 kbit/s the row's bit_kp = 4 gives the timing loop K1 = 0.024, half that of the
+other rows, and a line whose bit edge lies about half a bit from the receiver's initial
+boundary starts the strobe at the detector's null, where only noise and the small gain
+there move it away. Every channel starts with the timing unlocked, in the wide gear
+(bit_kp - TL_GEAR_SHIFT), and the timing lock detector narrows the gear to bit_kp once
+the bits stop splitting, with the strobe near the bit edge. The model loop check ``model_loop_lock_64k`` (doc/verification_loops.rst) measures
+the budget on 4,000 framed links with the timing phase 0.45 to 0.55 bit; this scenario
+runs eight of them through the RTL.
+
+=======  ==  ============  ===========  =====  =========  ==================================
+channel  N   timing phase  offset (Hz)  lead   amplitude  drawn as
+                                        bits   (LSB)
+=======  ==  ============  ===========  =====  =========  ==================================
+0        2   0.520         -62          258    418        late without the wide gear (below)
+1        2   0.462         -99          192    283        the first drawn link of its slot
+2        3   0.541         -78          135    310        the first drawn link of its slot
+3        2   0.473         -79          261    279        the first drawn link of its slot
+4        4   0.519         -13          237    467        the first drawn link of its slot
+5        3   0.521         +157         160    279        as channel 0
+6        4   0.544         -137         133    532        as channel 0
+7        1   0.505         -103         248    398        as channel 0
+=======  ==  ============  ===========  =====  =========  ==================================
+
+The links were drawn with the scenario's seed (N 1 to 4, timing phase 0.45 .. 0.55 bit,
++-200 Hz, 150 to 600 LSB, 0 .. 300 lead bits), each as the channel of its slot. Channels
+7, 0, 5 and 6 (N = 1 to 4) are four of 16 links among 4,000 drawn whose strobe stays near
+the null so long that LOCK comes after the budget when the proportional step keeps the
+row's bit_kp throughout: their strobe comes within 1/8 bit of the bit edge only after 351
+to 464 bit periods. The 12 ms of line (768 bit periods, the largest budget plus one frame
+at N = 4) cover such a late LOCK, so that it is measured and flagged rather than missing.
+A one-off run, not part of ``make test``, of this scenario against the RTL without the
+timing lock detector (the proportional shift bit_kp at every mid) fails, with LOCK after
+519.6, 577.4, 639.5 and 676.5 bit periods on channels 7, 0, 5 and 6 (budgets 496, 544,
+592 and 640). Checks as ``top_timing_pullin_1k``.
+
+A weakness of the frame synchronizer shows in the drawn links, not in the scenario: a
+false sync candidate in the random lead bits costs a frame in CHECK and can put LOCK
+after the budget with the loops settled. In the receiver model 2 of the 4,000 drawn links
+locked so (648.5 of 592 and 696.5 of 640 bit periods), both with one lead pattern: the
+last 25 lead bits match the first 25 of the sync word with one error and run into the
+true word. Its rate on random leads is estimated, not measured: about 1e-4 for any false
+candidate in a 300-bit lead.
+
 6. Simulators
 =============
 
@@ -987,10 +1058,10 @@ Icarus runs ``top_smoke_icarus`` only, and without:
 * random initial state: Icarus starts every variable at x; the monitor's "no unknown
   control output after reset" check covers the reset instead.
 * the smoke, acceptance, reset, sync-in-payload, full-rate, one-channel, max-length,
-  slip-and-misses, bit-slips, cfg-full-rate, both false-lock and the timing pull-in
+  slip-and-misses, bit-slips, cfg-full-rate, both false-lock and both timing pull-in
   scenarios: Icarus simulates this design far more slowly than Verilator, and those runs
-  are 1.3, 40, 6, 3.2, 43.2, 2.9, 27.4, 5.3, 7.4, 5.2, 1.4, 1.4 and 24.5 million cycles;
-  its own smoke scenario is about 0.3 million.
+  are 1.3, 40, 6, 3.2, 43.2, 2.9, 27.4, 5.3, 7.4, 5.2, 1.4, 1.4, 24.5 and 0.5 million
+  cycles; its own smoke scenario is about 0.3 million.
 
 7. Not covered here
 ===================
