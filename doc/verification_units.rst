@@ -205,7 +205,10 @@ usher_timing_lock (seeds *timing-lock*, *timing-lock-sequence*)
    run. The generator checks that each of these goals is met. A run replays 21,928
    vectors, 10,800 of them chained sequence bits, with 4,200 settled-lock checks and all
    64 gear inputs (the PASS line of unit_timing_lock and unit_timing_lock_icarus,
-   ``make test``).
+   ``make test``). Eight one-line faults, applied by hand to copies of the RTL (deliberate
+   test bugs, not a make target), each fail it: ``<=`` for ``<`` at a threshold, the
+   thresholds swapped, TL_AVG_SHIFT 4 for 5, ``>>`` for ``>>>``, the gear's lock inverted,
+   a split level of TL_FULL - 1, the wrong sign bit, and zero counted as negative.
 
 Not covered, and why
 ====================
