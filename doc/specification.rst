@@ -524,9 +524,10 @@ from the centre to an edge.
 
 Measured (``make test``): after the 256-bit budget at 12 dB the RTL made no gain step
 at 1 kbit/s (three channels, 1,044 bits each), none at 8 kbit/s (two channels, 10,144
-bits each) and none at 64 kbit/s (82,944 bits each; loop_agc_steps, limit one per 1,000
-bits); the model (model_loop_agc_steps, 12 links of 4,000 bits per rate) made 0, 3 and
-0 steps in 44,925 bits at 1, 8 and 64 kbit/s, 0, 0.07 and 0 per 1,000 bits. The
+bits each) and one in the two 64 kbit/s channels (82,944 bits each; 0.01 per 1,000
+bits on the -200 Hz channel; loop_agc_steps, limit one per 1,000 bits); the model
+(model_loop_agc_steps, 12 links of 4,000 bits per rate) made 0, 3 and 0 steps in
+44,925 bits at 1, 8 and 64 kbit/s, 0, 0.07 and 0 per 1,000 bits. The
 former shift-only AGC (factor-2 steps, band 512 to 1280) made 50 steps in the 25,344
 bits after the budget of a 64 kbit/s, -200 Hz channel of loop_acquisition.
 
@@ -537,11 +538,9 @@ highest set bit of W::
 
 With AGC_INIT_OFFSET = 7 this is the former initial shift; it puts a half-scale
 input within one octave of the band at every rate, and the fast gear closes the rest
-(about 40 bit periods at 12 dB; 40 dB below that level the carrier still settles
-within 119 to 203 bit periods at the five table rates in the model study,
-``loop_study.py study``, and the timing within 149 to 183 bit periods at 1 to
-32 kbit/s, while one 64 kbit/s link settles its timing at 256.4, just past the
-256-bit budget).
+(within 46 bit periods at 12 dB; 40 dB below that level the carrier still settles
+within 97 to 238 bit periods at the five table rates in the model study,
+``loop_study.py study``, and the timing within 108 to 126 bit periods).
 
 5.6 Costas loop and frequency aid (usher_costas_loop, usher_fll)
 -----------------------------------------------------------------
@@ -599,14 +598,14 @@ average sits far above CL_ON at 12 dB (about 700); a rotating phase spreads the 
 evenly between the arms and the average goes to zero. The two thresholds are the
 hysteresis. At 6 dB the locked average falls to about 0.6 M (about 400) with a noise
 of about 70, which is why CL_OFF sits well below CL_ON: with CL_OFF = 192 the
-detector dropped 399 times in 158,000 bits at 64 kbit/s and 6 dB, each drop putting
-the frequency aid and the fast AGC gear back into the loop (BER loss 0.48 dB), with
-128 it drops 24 times (0.45 dB; model_loop_ber, ``loop_study.py ber --set
+detector dropped 417 times in 158,000 bits at 64 kbit/s and 6 dB, each drop putting
+the frequency aid and the fast AGC gear back into the loop (BER loss 0.52 dB), with
+128 it drops 27 times (0.44 dB; model_loop_ber, ``loop_study.py ber --set
 CL_OFF=192``); at 12 dB it did not drop after the budget in any model or RTL run. A
 32-half-bit average (CL_AVG_SHIFT = 5) removed the last drops at 6 dB at about the
-same BER (0.43, 0.33 and 0.42 dB at 6, 7 and 8 dB, against 0.45, 0.33 and 0.34;
-``loop_study.py ber --set CL_AVG_SHIFT=5``), but the detector set 11 bit periods
-later at 1 kbit/s (mean 70 against 59 of 40 links, ``loop_study.py acquisition_1k
+same BER (0.44, 0.31 and 0.38 dB at 6, 7 and 8 dB, against 0.44, 0.33 and 0.38;
+``loop_study.py ber --set CL_AVG_SHIFT=5``), but the detector set 13 bit periods
+later at 1 kbit/s (mean 68 against 55 of 40 links, ``loop_study.py acquisition_1k
 --set CL_AVG_SHIFT=5``), so the average stays at 16 half bits. The detector steers
 the frequency aid (5.6) and the AGC gear (5.5), and is exported in the status records.
 
@@ -691,8 +690,21 @@ so a false unlock adds timing jitter for a few tens of bits.
 The integral shift keeps bit_ki in both gears, so the rate estimate carries over the
 gear change without a step; bit_kp = 0 has no wider gear and bit_kp = 1 one shift
 wider. The wide gear multiplies K1 by four (5.10); every row stays inside the stable
-region with it (the largest is K1 = 0.2 at bit_kp = 1, the wide gear of the rows with
-bit_kp = 3, against the bound 2 - K2/2).
+region with it (the largest is K1 = 0.20 to 0.27 over the AGC band at bit_kp = 1, the
+wide gear of the rows with bit_kp = 3, against the bound 2 - K2/2).
+
+Measured in the model. model_loop_lock_64k runs 4,000 framed links at 64 kbit/s with
+the timing phase between 0.45 and 0.55 bit (amplitude 150 to 600 LSB, +-200 Hz,
+12 dB, N = 1 to 4, 0 to 300 random lead bits): every link reaches LOCK within 256 bit
+periods plus three frames of the enable (median 0.69 of its budget; worst 491.6 of
+496 bit periods, 0.99, on a link with N = 1 and 300 lead bits, whose first sync word
+ends at bit 332, so that LOCK two frames later is the earliest the frame synchronizer
+allows). A gear of one shift leaves one link after its budget (551.4 of 544 bit
+periods; ``loop_study.py lock_64k --set TL_GEAR_SHIFT=1``): its strobe stays near the
+null in the wide gear past its first sync word. The wide
+gear at the first mid only leaves 18 (worst 728.5 of 640; ``--set TL_INIT=0 --set
+TL_OFF=2048``). In model_loop_ber the detector does not leave lock after the budget at
+6, 7 or 8 dB, so the narrow row alone sets the BER.
 
 5.10 Loop settings and stability
 --------------------------------
@@ -743,38 +755,40 @@ timing loop is the same at every rate: with M about 800, K1 = 0.049 and K2 =
 0.00047 per bit, zeta = K1 / (2 sqrt(K2)) = 1.1. These integral shifts are one step
 larger than the first table's (K2 0.00093, zeta 0.8); the acquisition runs do not tell
 the two rows apart: at 8 kbit/s no link of 40 settles its timing after the budget at 12 dB with
-either row (worst 168.5 and 174.5 bit periods; ``loop_study.py acquisition --rate
+either row (worst 129.7 and 132.7 bit periods; ``loop_study.py acquisition --rate
 8000``, with ``--row 8000:3,4,0,3,10`` for the former row), and at 2 kbit/s none either
-(worst 132.4 and 132.5; ``--rate 2000``, with ``--row 2000:3,4,2,3,12``). At 1 kbit/s
+(worst 77.1 and 87.5; ``--rate 2000``, with ``--row 2000:3,4,2,3,12``). At 1 kbit/s
 bit_ki = 13 (zeta 0.8): in model_loop_acquisition_1k (40 links at +-200 Hz, 12 dB)
-the carrier settles within 82.1 bit periods (median 50.8) with no slip, and the
-timing of every link settles within the budget (worst 150.6 bit periods); with
-bit_ki = 12 2 links settle after it (worst 512.2), and with 14 none (worst 101.4,
-carrier worst 90.6; ``--row 1000:3,5,3,3,12``, ``--row 1000:3,5,3,3,14``), so on
+the carrier settles within 80.6 bit periods (median 48.5) with no slip, and the
+timing of every link settles within the budget (worst 94.5 bit periods); with
+bit_ki = 12 2 links settle after it (worst 512.2), and with 14 none (worst 93.5,
+carrier worst 72.1; ``--row 1000:3,5,3,3,12``, ``--row 1000:3,5,3,3,14``), so on
 these runs 14 settles the timing as well as 13; both meet every figure of this section,
 and the row keeps 13.
 
-LOCK from any timing phase at 1 kbit/s. A timing phase near half a bit puts the
-estimated boundary near the unstable null of the early-late detector, where its gain
-is small, so the pull-in is slow and the rate integrator winds up on the way; the
-retarding half of the step (5.8) brings the strobe back once it passes the bit edge.
-model_loop_lock_1k runs 800 framed links at 1 kbit/s with the timing phase between 0.5
-and 0.6 bit (amplitude 20 to 68 LSB, +-200 Hz, 12 dB, N = 1 to 4, 0 to 300 random lead
-bits): every link reaches LOCK within 256 bit periods plus three frames of the enable
-(median 0.68 of its budget; worst 487.5 bit periods of 496, on a link with 296 lead
-bits and N = 1, whose first sync word ends at bit 328, so that LOCK two frames later is
-the earliest the frame synchronizer allows). top_timing_pullin_1k runs seven such
-channels through the RTL.
+LOCK from any timing phase. A timing phase near half a bit puts the estimated
+boundary near the unstable null of the early-late detector, where the loop moves away
+only slowly and the rate integrator winds up on the way; the wide gear (5.9) shortens
+that pull-in, and the retarding half of the step (5.8) brings the strobe back once it
+passes the bit edge. model_loop_lock_1k runs 800 framed links at 1 kbit/s with the
+timing phase between 0.5 and 0.6 bit (amplitude 20 to 68 LSB, +-200 Hz, 12 dB, N = 1 to
+4, 0 to 300 random lead bits): every link reaches LOCK within 256 bit periods plus three
+frames of the enable (median 0.67 of its budget; worst 487.5 bit periods of 496, on a
+link with 296 lead bits and N = 1, whose first sync word ends at bit 328, so that LOCK
+two frames later is the earliest the frame synchronizer allows). model_loop_lock_64k
+does the same at 64 kbit/s, the row with the narrowest timing loop, from within 0.05 bit
+of half a bit (5.9). top_timing_pullin_1k and top_timing_pullin_64k run seven and eight
+such channels through the RTL.
 
 Timing loop under noise. A step at mid moves the coming boundary by up to half a bit
 either way (5.8), so noise steps of both signs act in full and the rate integrator does
 not have to balance cut steps: the timing wanders only by the noise of a symmetric
 second-order loop. In the study at 12 dB (``loop_study.py study``, 16 links of 600 bits
-per rate) the timing RMS after the budget is at most 0.045, 0.056, 0.037, 0.039 and
-0.033 bit at 1, 2, 8, 32 and 64 kbit/s, and in its long runs (4 links each of 2,000,
-3,000, 8,000, 20,000 and 20,000 bits) 0.037, 0.031, 0.033, 0.034 and 0.024 bit. No
+per rate) the timing RMS after the budget is at most 0.044, 0.056, 0.037, 0.043 and
+0.037 bit at 1, 2, 8, 32 and 64 kbit/s, and in its long runs (4 links each of 2,000,
+3,000, 8,000, 20,000 and 20,000 bits) 0.037, 0.031, 0.033, 0.034 and 0.023 bit. No
 link slipped a bit, the 1 kbit/s long runs included (their timing settles within
-99.5 bit periods), and after the budget the 16-bit timing window of these runs stayed
+90.4 bit periods), and after the budget the 16-bit timing window of these runs stayed
 inside the 1/8-bit band on every link but one: a 32 kbit/s 20,000-bit link whose
 window left the band once late in the run (timing settle figure 16,674 bit periods),
 without a slip or a bit error.
@@ -783,30 +797,35 @@ At 64 kbit/s a 200 Hz offset is only 0.56 degree per update, so the carrier loop
 two proportional steps narrower than at 32 kbit/s (kp = 6, ki = 6: K1 = 0.06, K2 =
 0.00057, zeta 1.25 with M about 800). The first table's kp = 4, ki = 3 let the
 frequency estimate wander 25 Hz RMS (BER about 0.75 dB from theory at 6 to 8 dB, make
-test, ber_64k); kp = 6, ki = 5 with the fine-step AGC still 17.5 Hz RMS, and in 6,000-bit model runs
-its 16-bit window mean peaked at 56.7 Hz, beyond the 50 Hz settle band, so that 11
-links of 40 counted as settled only after the budget, the worst after 5,351 bit periods;
-ki = 6 halves the RMS (8.8 Hz, peak 30.4 Hz) and settles within 203.5 bit periods
-(median 110.8; ``loop_study.py acquisition --rate 64000 --bits 6000``, with ``--row
+test, ber_64k); kp = 6, ki = 5 with the fine-step AGC still 17.0 Hz RMS, and in 6,000-bit model runs
+its 16-bit window mean peaked at 56.5 Hz, beyond the 50 Hz settle band, so that 10
+links of 40 counted as settled only after the budget, the worst after 5,110.9 bit periods;
+ki = 6 halves the RMS (8.5 Hz, peak 29.2 Hz) and settles within 181.4 bit periods
+(median 106.9; ``loop_study.py acquisition --rate 64000 --bits 6000``, with ``--row
 64000:6,5,0,4,10`` for ki = 5).
 The timing row at 64 kbit/s is one proportional and two integral steps narrower than
 the rule above (K1 = 0.024, K2 = 0.00012, zeta 1.1): its timing jitter dominated the
 implementation loss. In the model at 6, 7 and 8 dB (model_loop_ber, 8 links of 20,000
-bits) the loss is 0.45, 0.33 and 0.34 dB, timing RMS 0.042 to 0.034 bit (through the
-RTL 0.43, 0.48 and 0.31 dB, make test, ber_64k); with the first
-table's bit_kp = 3, bit_ki = 7 it is 0.80, 0.66 and 0.79 dB (``loop_study.py ber --row
-64000:6,5,0,3,7``). With carrier_ki = 5, bit_kp = 5 and bit_ki = 10 gave 0.37, 0.29 and
-0.32 dB but left the timing of 4 of 40 600-bit links at 12 dB outside the budget (worst
-391.6; ``loop_study.py ber`` and ``loop_study.py acquisition --rate 64000``, each with
-``--row 64000:6,5,0,5,10``); the row above leaves none (worst 154.4 bit periods; none
-of 40 in 6,000-bit runs either, worst 233.6).
+bits) the loss is 0.44, 0.33 and 0.38 dB, timing RMS 0.042 to 0.034 bit (through the
+RTL 0.44, 0.49 and 0.29 dB, make test, ber_64k); with the first
+table's bit_kp = 3, bit_ki = 7 it is 0.82, 0.67 and 0.77 dB (``loop_study.py ber --row
+64000:6,5,0,3,7``), and bit_kp = 3 with bit_ki = 10 gives 0.62, 0.55 and 0.51 dB,
+above the 0.5 dB goal (``--row 64000:6,6,0,3,10``), which is why the row keeps the
+narrow step and the wide gear (5.9) does the pull-in. bit_kp = 5 and
+bit_ki = 10 give 0.38, 0.28 and 0.28 dB (``--row 64000:6,6,0,5,10``) and settle within
+the budget (worst timing 119.4 bit periods in 600-bit runs, 131.4 in 6,000-bit runs),
+but their wide gear of shift 3 leaves one link of model_loop_lock_64k after its budget
+(551.4 of 544; ``loop_study.py lock_64k --row 64000:6,6,0,5,10``), as the one-shift
+gear does for bit_kp = 4. The row above leaves none after the budget in the
+acquisition runs (worst timing 79.4 bit periods; none of 40 in 6,000-bit runs either,
+worst 107.4).
 
 The narrower 64 kbit/s loops widen the spread of the acquisition figures between noise
 seeds: loop_level_sweep's check that every level settles within 64 bit periods of the
 80 LSB channel fails (every level locks and keeps its AGC band), and the model meets it
 in none of 12 seed sets (``loop_study.py level_sweep``), nor with the first table's row
 (``--row 64000:6,5,0,3,7``); only the wide row 6, 5, 12, 3, 9 (frequency aid off) met it
-in 3 of 12, at 0.62, 0.57 and 0.63 dB of BER loss (``--row 64000:6,5,12,3,9``, with
+in 3 of 12, at 0.64, 0.55 and 0.58 dB of BER loss (``--row 64000:6,5,12,3,9``, with
 ``loop_study.py ber`` for the loss). The requirements' figures (acquisition, BER)
 decided the row.
 
