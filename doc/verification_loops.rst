@@ -7,12 +7,12 @@ specification (Datapath arithmetic; Loop settings and stability) as acceptance t
 through the whole block: the stimulus goes through the top-level testbench (tb_top and its
 bus-functional models) into ``usher_demod``, and a probe bound into ``usher_demod`` traces
 every strobe. The figures are measured by ``make test`` (tests ``loop_*``, registered in
-``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Six model loop checks
+``tests/loop/loop.mk``) and printed as ``FIGURE`` lines. Seven model loop checks
 (``model_loop_*``, same file) run the receiver model alone on many noise seeds, for the
 statistics that an RTL run cannot afford; two of them measure the false-alignment rule of
 frame sync, one on the lines of two use-case scenarios and on payload copies, one on a
-true LOCK whose payload carries the sync word; one measures the LOCK time of use case 2 on
-framed 1 kbit/s links.
+true LOCK whose payload carries the sync word; two measure the LOCK time of use case 2 on
+framed links, at 1 kbit/s and at 64 kbit/s.
 
 .. contents::
    :local:
@@ -47,9 +47,10 @@ Probe trace, one line per strobe sample, sampled at the context write ports:
   (written phase minus the advanced phase), ``agc_code`` and ``agc_average`` (6 fraction
   bits), ``bit_phase``, ``bit_rate_adjust``, the phase error, the timing error (mid
   strobes), the bit decision (boundary strobes), the normalized sums of the sample (from
-  P6), the frequency-aid error ``fll_error`` (P7 register), ``lock_average`` and
-  ``carrier_lock`` (partition C write port). The probe's bind allows no implicit net, so
-  a probe port that names a signal ``usher_demod`` no longer has stops the build.
+  P6), the frequency-aid error ``fll_error`` (P7 register), ``lock_average``,
+  ``carrier_lock``, ``timing_average`` and ``timing_lock`` (partition C write port). The
+  probe's bind allows no implicit net, so a probe port that names a signal ``usher_demod``
+  no longer has stops the build.
 * ``D`` at P4: the dumped sums ``dump_i``, ``dump_q``, the bit sum and the largest
   magnitude of the running I and Q sums in the window.
 
@@ -96,8 +97,9 @@ at 1 kbit/s 1,000 bits after the budget cannot be had in less.
 Time is counted in bit periods from enable (channel-sample index / samples per bit). Each
 measure is a trailing window of 16 bit periods (32 strobes); the settle point of a loop is
 the end of the first window after which the condition holds at every later strobe to the
-end of the run, so a figure below 16 is not possible and a single excursion late in the
-run moves the figure to that point.
+end of the run, so a figure below about 16 is not possible (32 strobes; figures of 15.7
+to 15.9 come where timing steps advanced the first strobes) and a single excursion late
+in the run moves the figure to that point.
 
 =========  ==================================================================================
 loop       settled when, from then on
@@ -196,7 +198,9 @@ model_loop_agc_steps
 model_loop_ber
    64 kbit/s, +-200 Hz, 4 seeds each, 20,000 bits, at 6, 7 and 8 dB: BER after the budget
    against Q(sqrt(2 Eb/N0)); fails beyond 1 dB (the requirement), reports the
-   implementation loss against the 0.5 dB design goal (``FIGURE model_ber_64k``).
+   implementation loss against the 0.5 dB design goal, and counts the carrier and timing
+   lock detectors' drops after the budget (``carrier_lock_drops``, ``timing_lock_drops``;
+   printed, not gated) (``FIGURE model_ber_64k``).
 model_loop_false_lock
    The false-alignment rule (specification, Frame synchronization: False alignment and
    Recovery). The check derives every LOCK boundary's next state and suspect count again
@@ -268,6 +272,17 @@ model_loop_lock_1k
    model_lock_1k`` (links, misses, the worst LOCK time with its budget and their ratio, the
    median LOCK time and ratio) and a ``FIGURE model_lock_1k_link`` line for each miss; the
    report file holds that line for every link.
+model_loop_lock_64k
+   The same check at 64 kbit/s, the row with the narrowest timing loop, from the early-late
+   detector's null (specification, Timing lock detector and gear): 4,000 links from seed
+   lock-64k-timing-null, the settings table's 64 kbit/s row, timing phase uniform in
+   0.45 .. 0.55 bit (the line's bit edge about half a bit from the receiver's initial
+   boundary), carrier amplitude uniform in 150 .. 600 LSB with the noise set for Eb/N0
+   12 dB (sigma 167 to 666 LSB, so the ADC clips beyond 2.2 sigma only), the rest as
+   model_loop_lock_1k; the LOCK time is (its sample index + 1) / 78.125 bit periods. It
+   fails on every link whose LOCK comes after its budget or not within the run. Prints
+   ``FIGURE model_lock_64k`` and a ``FIGURE model_lock_64k_link`` line for each miss; the
+   report file holds that line for every link.
 
 ``python3 tests/model/loop_study.py study`` (not in ``make test``) runs the whole table:
 the linear model at both band edges, acquisition, long runs and a level sweep down to
@@ -277,44 +292,45 @@ specification's tuning notes cite them.
 5. Results and known issues
 ===========================
 
-Measured by ``make test`` (tests ``loop_*`` and ``model_loop_*``) in one ``.ci/run`` of
-this tree on a clean clone, with the specification's present settings table (fine-step
-AGC, frequency aid, carrier lock detector; 64 kbit/s row 6, 6, 0, 4, 10) and the timing
-step at mid that retards as well as advances the bit NCO. In every RTL run the trace
-equals the model's bit for bit (``FIGURE loop_rtl_model ... exact=8``, ``exact=7`` for
-the seven channels of loop_agc_steps), so a missed figure below is a property of the
-design and its settings, not an RTL fault.
+Measured by ``make test`` (tests ``loop_*`` and ``model_loop_*``) in one run of this
+tree's RTL, model and tests (148 tests, ``JOBS=3``), with the specification's present
+settings table (fine-step AGC, frequency aid, carrier lock detector; 64 kbit/s row 6, 6,
+0, 4, 10), the timing step at mid that retards as well as advances the bit NCO, and the
+timing lock detector with its two-shift wide gear. In every RTL run the trace, the timing
+lock detector's fields included, equals the model's bit for bit (``FIGURE loop_rtl_model
+... exact=8``, ``exact=7`` for the seven channels of loop_agc_steps), so a missed figure
+below is a property of the design and its settings, not an RTL fault.
 
 ================  ======  ==========================================================================
 test              result  figures (bit periods from enable; limit 256)
 ================  ======  ==========================================================================
-loop_acquisition  PASS    1 kbit/s: carrier 44.4 .. 50.8, timing 42.1 .. 140.5, AGC 39.9 .. 45.9;
-                          8 kbit/s: carrier 70.1 and 83.4, timing 69.6 and 16.0, AGC 38.9 and
-                          32.0; 64 kbit/s: carrier 131.6 and 123.8, timing 63.8 and 32.9, AGC 18.5
-                          and 15.9. After the budget: at most one AGC step per channel, carrier
-                          frequency window peak 2.6 .. 25.3 Hz (band 50), boundary peak 0.030 ..
-                          0.105 bit (band 0.125), mean timing error at most 0.021 of the arm
-                          (limit 0.05); carrier lock detector set after 29.4 .. 64.8 bit periods
+loop_acquisition  PASS    1 kbit/s: carrier 44.6 .. 52.3, timing 32.1 .. 49.5, AGC 36.8 .. 43.7;
+                          8 kbit/s: carrier 72.6 and 58.3, timing 39.6 and 15.9, AGC 26.8 and
+                          32.0; 64 kbit/s: carrier 64.7 and 112.3, timing 33.7 and 15.8, AGC 16.9
+                          and 16.3. After the budget: at most one AGC step per channel, carrier
+                          frequency window peak 2.7 .. 25.0 Hz (band 50), boundary peak 0.023 ..
+                          0.105 bit (band 0.125), mean timing error at most 0.022 of the arm
+                          (limit 0.05); carrier lock detector set after 26.4 .. 61.1 bit periods
 loop_stability    PASS    no carrier slip, timing slip, error burst or bit error after the
                           budget at 78 (25,345 and 25,344 bits), 156 (12,544), 625 (2,944), 2500
                           (544 each) and 5000 (144 and 143) samples per bit; settle figures
-                          (printed): carrier 28.1 .. 90.5, timing 16.0 .. 156.5, AGC 17.5 .. 44.0
+                          (printed): carrier 38.1 .. 137.7, timing 16.0 .. 84.6, AGC 16.0 .. 45.5
 loop_inverted     PASS    inverted channels decide inverted bits against the carrier lock point;
                           frame sync takes the same polarity; every channel delivers matched
-                          frames (29 or 30 on the 64 kbit/s channels, 4 or 5 on the 8 kbit/s
-                          channels); timing settle 16.0 .. 234.4
-loop_fullscale    PASS    largest running sum 3,330,653 (square wave), bit sum 6,630,046, against
+                          frames (30 on each 64 kbit/s channel, 4 or 5 on the 8 kbit/s
+                          channels); timing settle 16.0 .. 52.3
+loop_fullscale    PASS    largest running sum 3,316,046 (square wave), bit sum 6,630,046, against
                           16,777,215 and 33,554,431 (ACC_W); RTL sums equal the model's
-loop_level_sweep  FAIL    640 .. 6.4 LSB (40 dB): every channel's AGC average inside 800 .. 1100,
-                          every channel locks and delivers 16 or 17 matched frames; 8 checks
-                          fail on 6 of the other 7 levels: timing entry 16.0 .. 57.8 (640, 320,
-                          40 and 20 LSB) against the 80 LSB channel's 131.6, carrier frequency
-                          entry 22.5, 211.9 and 56.0 (320, 160 and 10 LSB) against 129.2, carrier
-                          phase settle 85.2 (160 LSB) against 17.0 (see below)
+loop_level_sweep  FAIL    640 .. 6.4 LSB (40 dB): every channel's AGC average inside 800 .. 1100
+                          (868 .. 920), every channel locks (448.8 .. 606.1 bit periods, limit
+                          832) and delivers 16 or 17 matched frames; 2 checks fail on 2 of the
+                          other 7 levels: carrier frequency entry 31.7 (640 LSB) against the
+                          80 LSB channel's 126.1, carrier phase settle 92.8 (10 LSB) against
+                          17.0; the reference's timing entry is 60.6 (see below)
 loop_agc_steps    PASS    steps after the budget: 1 kbit/s 0, 0, 0 in 1,044 bits each; 8 kbit/s
-                          0 and 0 in 10,144 bits; 64 kbit/s 0 and 0 in 82,944 bits; limit 1 per
-                          1,000 bits; no carrier lock drop after the budget; timing settle
-                          (printed) 16.0 .. 59.8
+                          0 and 0 in 10,144 bits; 64 kbit/s 0 and 1 in 82,944 bits (0.01 per
+                          1,000 bits on the -200 Hz channel); limit 1 per 1,000 bits; no carrier
+                          lock drop after the budget; timing settle (printed) 15.9 .. 48.7
 ================  ======  ==========================================================================
 
 Model loop checks (receiver model, study link; 12 dB unless stated):
@@ -322,66 +338,87 @@ Model loop checks (receiver model, study link; 12 dB unless stated):
 ==========================  ======  ===================================================================
 test                        result  figures
 ==========================  ======  ===================================================================
-model_loop_acquisition_1k   PASS    40 links (20 seeds, +-200 Hz): carrier settled within 82.1 bit
-                                    periods (median 50.8), no slip; timing settled within the
-                                    budget on every link (worst 150.6), not gated here
+model_loop_acquisition_1k   PASS    40 links (20 seeds, +-200 Hz): carrier settled within 80.6 bit
+                                    periods (median 48.5), no slip; timing settled within the
+                                    budget on every link (worst 94.5), not gated here
 model_loop_agc_steps        PASS    0, 3 and 0 steps in 44,925 bits after the budget at 1, 8 and
                                     64 kbit/s (0, 0.067 and 0 per 1,000 bits; worst link 0.27)
-model_loop_ber              PASS    64 kbit/s, 157,952 bits per point: 6 dB BER 3.68e-3 (theory
-                                    2.39e-3), 7 dB 1.15e-3 (7.73e-4), 8 dB 3.17e-4 (1.91e-4):
-                                    implementation loss 0.45, 0.33 and 0.34 dB (limit 1 dB, design
-                                    goal 0.5 dB); carrier lock drops 24, 0 and 0
-model_loop_false_lock       PASS    true alignments: use case 1, 8 channels, 173 frames in LOCK; BER
+model_loop_ber              PASS    64 kbit/s, 157,952 bits per point: 6 dB BER 3.65e-3 (theory
+                                    2.39e-3), 7 dB 1.15e-3 (7.73e-4), 8 dB 3.36e-4 (1.91e-4):
+                                    implementation loss 0.44, 0.33 and 0.38 dB (limit 1 dB, design
+                                    goal 0.5 dB); timing RMS 0.042, 0.038 and 0.034 bit; carrier
+                                    lock drops 27, 0 and 0; timing lock drops 0, 0 and 0
+model_loop_false_lock       PASS    true alignments: use case 1, 8 channels, 172 frames in LOCK; BER
                                     use case at 6, 7 and 8 dB, 335, 336 and 335 frames, of which
-                                    294, 169 and 51 failed Fletcher-32. No off-boundary match, so no
+                                    290, 164 and 51 failed Fletcher-32. No off-boundary match, so no
                                     suspect frame (longest run 0 of 4) and no exit by the rule
                                     (limit 0); no MISS_LIMIT exit either; closest off-boundary
                                     window 3 errors at 6 dB, 4 at 7 dB, 8 dB and in use case 1
                                     (SYNC_ERRS 2). Payload copy, 48 links per variant:
                                     random_lead: no LOCK on the copy, LOCK on the true boundary
-                                    within 405.6 bit periods; frame_tail: 20 LOCKs on the copy, each
-                                    caught in CHECK and ended by the rule, recovery 960.7 .. 972.4
-                                    (bound 1,008), true LOCK within 1,103.5 (limit 1,376);
+                                    within 371.5 bit periods; frame_tail: 22 LOCKs on the copy, each
+                                    caught in CHECK and ended by the rule, recovery 960.9 .. 972.1
+                                    (bound 1,008), true LOCK within 1,035.5 (limit 1,376);
                                     early_errors: 48 of 48 on the copy first, recovery from a LOCK
                                     slot 737.0 .. 748.0 (bound 784), true LOCK 1,375.7 .. 1,483.7
                                     (not checked). No exit from a true boundary, no frame marked
                                     good on a copy
-model_loop_copy_true_lock   PASS    copy at payload bit 4, 6, 7, 8 and 12 dB: 28, 13, 0 and 0 true
+model_loop_copy_true_lock   PASS    copy at payload bit 4, 6, 7, 8 and 12 dB: 27, 14, 0 and 0 true
                                     LOCKs ended by the rule, all 41 within Recovery's premise; at
                                     each the LOCK on the true boundary came 9 frame slots after the
                                     exit and at most 5,148 bit periods after the first candidate
                                     (bound 5,184); no MISS_LIMIT exit. Random payload: no exit by
-                                    the rule (limit 0). 5 min 48 s with ``--jobs 2``
+                                    the rule (limit 0). 114 s with ``--jobs 2``
 model_loop_lock_1k          PASS    800 links at 1 kbit/s, timing phase 0.5 .. 0.6 bit: 0 LOCKs
                                     after the budget (limit 0); worst LOCK 487.5 bit periods
-                                    against its 496 (0.983 of the budget, N = 1), median 393.4
-                                    (0.680 of the budget). 4 min 50 s with ``--jobs 2``
+                                    against its 496 (0.983 of the budget, N = 1), median 386.0
+                                    (0.670 of the budget). 115 s with ``--jobs 2``
+model_loop_lock_64k         PASS    4,000 links at 64 kbit/s, timing phase 0.45 .. 0.55 bit: 0
+                                    LOCKs after the budget (limit 0); worst LOCK 491.6 bit periods
+                                    against its 496 (0.991 of the budget, N = 1, 300 lead bits),
+                                    median 397.5 (0.692 of the budget). 89 s with ``--jobs 2``
 ==========================  ======  ===================================================================
 
 The BER of the RTL at 6, 7 and 8 dB is measured by ber_64k (doc/verification_usecases.rst):
-with these settings 0.43, 0.48 and 0.31 dB from theory (8 channels, about 172,000 bits
-per point).
+with these settings 0.44, 0.49 and 0.29 dB from theory (8 channels, 171,520 to 172,032
+bits per point).
 
 Known issues and weaknesses found by these tests:
 
 * loop_level_sweep fails its cross-level check (listed in ``tests/known_failures.txt``):
-  the check compares channels that differ in noise, carrier offset sign and phases as
-  well as in level, and with the present carrier path the spread of the entry and
-  settle figures between noise seeds at 64 kbit/s exceeds its 64 bit periods. The
-  model's version of the check (``python3 tests/model/loop_study.py level_sweep``, 12 seed
-  sets) is met in 0 of 12 with the present row and with the former row (6, 5, 0, 3, 7),
-  and in 3 of 12 with the frequency aid off (kf = 12) and bit shifts 3 and 9 (which costs
-  0.62, 0.57 and 0.63 dB of BER). Lock, frames and the AGC band, the use of the test, pass
-  at every level. Not resolved: the check needs either the same noise and phases on
-  every level (the stimulus writer draws them per channel) or a tolerance derived from
-  the seed spread, which is a change of the test and not made here.
+  the check compares channels that differ in noise, carrier offset sign and phases as well
+  as in level, and with the present carrier path the spread of the entry and settle
+  figures between noise seeds at 64 kbit/s exceeds its 64 bit periods. The model's version
+  of the check (``python3 tests/model/loop_study.py level_sweep``, 12 seed sets) is met in
+  0 of 12 with the present row and with the former row (6, 5, 0, 3, 7), and in 3 of 12
+  with the frequency aid off (kf = 12) and bit shifts 3 and 9 (which costs 0.64, 0.55 and
+  0.58 dB of BER, ``loop_study.py ber --row 64000:6,5,12,3,9``). Lock, frames and the AGC
+  band, the use of the test, pass at every level. Not resolved: the check needs either the
+  same noise and phases on every level (the stimulus writer draws them per channel) or a
+  tolerance derived from the seed spread, which is a change of the test and not made here.
 * Timing loop under noise (specification, Loop settings and stability): the step at mid
   advances and retards the NCO (bit_second_half), so the timing wanders only by the noise
-  of a symmetric loop. In the study's runs (``loop_study.py study``) no link slipped a bit;
-  two late settle figures remain: a 32 kbit/s 20,000-bit link whose 16-bit timing window
-  left the 1/8-bit band once late in the run (without a slip or a bit error), and a
-  64 kbit/s link 40 dB below the nominal level that settled its timing at 256.4 bit
-  periods. Slipped bits on the line are driven by top_bit_slips.
+  of a symmetric loop. In the study's runs (``loop_study.py study``) no link slipped a bit,
+  and in its acquisition and level runs the timing settled within 125.5 bit periods at
+  every rate down to 40 dB below the nominal level; one late settle figure remains: a
+  32 kbit/s 20,000-bit link whose 16-bit timing window left the 1/8-bit band once late in
+  the run (without a slip or a bit error). The carrier's margin there is thin: at
+  64 kbit/s, 30 and 40 dB below the nominal level, it settled after 245.5 and 238.0 of
+  the 256 bit periods (4 links per level). Slipped bits on the line are driven by
+  top_bit_slips.
+* No loop test clears a timing lock: in the probe traces of these runs every channel
+  sets ``timing_lock`` once and keeps it to the end (read from the traces, not checked
+  by the tests), and model_loop_ber counts no timing lock drop after the budget at 6 to
+  8 dB. A line poor enough to clear it (about 2 to 3 dB Eb/N0, reasoned from the split
+  fraction of the specification, not run) or one that turns to noise after LOCK is not
+  run through the RTL; the unit bench's chained sequences clear the lock
+  (doc/verification_units.rst), and the model's self-check runs one link that unlocks in
+  a noise gap and locks again.
+* A false sync candidate in the random lead bits costs a frame in CHECK and can put LOCK
+  after the budget with the loops settled. No link of model_loop_lock_64k missed its
+  budget, for this or any reason; among the 4,000 links drawn in the receiver model with
+  top_timing_pullin_64k's seed two did, both with one lead pattern (doc/verification.rst).
+  The rate on random leads is estimated, not measured.
 * The settle bands (50 Hz, 30 degrees, 1/8 bit, 16-bit window) were chosen after the
   first runs had been seen; the 256-bit limit is the requirement's.
 
