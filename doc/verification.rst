@@ -613,43 +613,60 @@ Seeds are named in the scenario files: the transmitter and multiplexer seed (``s
 the sink seeds (``tb.sink_seed``, ``tb.sts_sink_seed``) and the random initial state
 (``init_seed``).
 
-Measured by ``make test`` in one ``.ci/run`` of this tree on a clean clone (the test named
-in each row; Verilator 5.052, one core each, on a shared 8-core machine):
+Measured by ``make test`` on a fresh clone of this tree (the test named in each row;
+Verilator 5.052, one core per test, three tests at a time on a shared 8-core machine;
+times are the simulator's CPU time from the test's log):
 
 =====================  ======================================================================
 test                   figures
 =====================  ======================================================================
+top_smoke              38 frames and 54 status records matched; LOCK after 317.7 to 520.3 bit
+                       periods (budgets 544 to 832); 0 gap cycles, s_smp_ready never low;
+                       1,300,036 cycles in 6.5 s
+top_smoke_icarus       16 frames and 32 status records matched; LOCK after 225.2 to 260.5 bit
+                       periods (budgets 496 and 544); 0 gap cycles; 285,036 cycles in 114 s
+                       of test time (Icarus prints no CPU time)
+top_acceptance         all 172 frames after LOCK matched the model and were marked good,
+                       none differs from what was sent, none complemented; 188 status
+                       records matched; LOCK at 1 kbit/s 333.8 to 350.8 bit periods (budget
+                       544), 8 kbit/s 468.8 to 853.8 (budgets 832 and 1,216), 64 kbit/s
+                       1,480.0 and 2,862.3 (budgets 1,984 and 3,520); 0 gap cycles;
+                       39,699,182 cycles in 227 s
+top_reset              two epochs: LOCK after 297.6 to 738.8 bit periods before the reset and
+                       230.0 to 651.1 after it (budgets 544 to 1,024); 64 frames and 96
+                       status records matched (41 and 55 records in the two epochs); 0 gap
+                       cycles; 6,055,896 cycles in 26.5 s
 top_full_rate          s_smp_ready low in 0 of 43,240,060 cycles with one sample offered in
                        every cycle (target 0), 0 hazard-rule mismatches in 43,240,002
                        cycles checked; 842 frames matched, 874 status records matched, 0 gap
                        cycles inside frames (target 0); LOCK at 1 kbit/s 237.5 to 276.4 bit
                        periods (budget 496; each of the four delivered 3 frames after LOCK,
                        a frame at N = 1 lasting 80 ms), 8 kbit/s 294.8 to 535.4 (budgets 640
-                       and 832), 64 kbit/s 529.9 to 1,712.9 (budgets 832 to 1,984); 485 s
-                       of simulator CPU time, above the 3 to 4 minutes aimed at for one
-                       scenario (the 540 ms of line time cover the 1 kbit/s budget)
+                       and 832), 64 kbit/s 529.9 to 1,712.9 (budgets 832 to 1,984); 259 s,
+                       above the 3 to 4 minutes aimed at for one scenario (the 540 ms of
+                       line time cover the 1 kbit/s budget)
 top_one_channel        s_smp_ready low in 732,001 cycles, 653,068 of them with a sample
                        waiting, all where the hazard rule fills the skid (0 mismatches in
                        2,855,615 cycles checked); 29 frames matched; 22 status records
                        received, 9 dropped by the status FIFO, dropped counts 9 (exact);
-                       0 gap cycles; 22 s CPU
+                       0 gap cycles; 11.0 s
 top_sync_in_payload    10 falls back to SCAN from CHECK on false candidates (channels 0, 2
                        and 4: 4, 3 and 3), all 75 frames after LOCK matched and marked good,
-                       101 status records matched, 0 gap cycles; 34 s CPU
+                       101 status records matched, 0 gap cycles; 16.8 s
 top_max_length         48 frames of 256 words matched (8, 8, 7, 8 and 8 at 64 kbit/s, 3 on
                        each 32 kbit/s channel), the 3 frames with a line error delivered
                        with sum_ok low as the model says, 45 marked good and equal to the
                        transmitted frames; 64 status records matched; 0 gap cycles, no
                        err_overrun; LOCK at 64 kbit/s 8,667.1 to 12,354.6 bit periods, at
-                       32 kbit/s 8,751.3 to 8,751.7 (budget 12,736); 286 s of simulator
-                       CPU time for 27.4 million cycles
+                       32 kbit/s 8,751.3 to 8,751.7 (budget 12,736); 27,400,036 cycles in
+                       129 s
 top_slip_and_misses    114 frames matched, 22 of them with sum_ok low as the model says, 5
                        of those complemented (target at least 5: channels 0, 1 (2), 3 and
                        6), none marked good differs from what was sent; 134 status records
                        matched; lock fell at the model's boundary on channels 5 and 7 and
                        relocked after 575.9 and 576.0 bit periods (budget 832); LOCK after
                        418.2 to 713.4 bit periods (budgets 832 and 1,216); 0 gap cycles;
-                       56 s CPU
+                       23.9 s
 top_bit_slips          148 frames matched, 26 of them with sum_ok low as the model says (3
                        on each channel, 5 on channel 7), 7 of those whole on the line with
                        matching checksum words, so that only the next sync word marks them
@@ -659,7 +676,7 @@ top_bit_slips          148 frames matched, 26 of them with sum_ok low as the mod
                        after 574.9 and 575.0 bit periods (drops, N = 8; budget 832), 574.0
                        (the two-bit drop), 385.0 (repeats, N = 8), 959.0 (drop, N = 16;
                        budget 1,216) and 513.0 (repeat, N = 12; budget 1,024); LOCK after
-                       449.7 to 745.7 bit periods; 0 gap cycles; 128 s wall time
+                       449.8 to 745.7 bit periods; 0 gap cycles; 34.8 s
 top_cfg_full_rate      s_smp_ready low in 0 of 5,240,002 cycles checked (target 0); 0
                        mismatches of s_smp_ready and of s_cfg_ready against the reference
                        through the 7 cfg writes in operation, 4 heads on in their write's
@@ -667,10 +684,11 @@ top_cfg_full_rate      s_smp_ready low in 0 of 5,240,002 cycles checked (target 
                        matched, 0 gap cycles; err_input raised by the 2 writes the model
                        rejects and at no other time; lock never fell on the 11 channels
                        not written, each of their frames the transmitted frame after the one
-                       before; relock after the writes: channel 5 (32 kbit/s, N = 4) 347.4
+                       before (18 frames on each 64 kbit/s channel, 7 on each 32 kbit/s
+                       one); relock after the writes: channel 5 (32 kbit/s, N = 4) 347.4
                        bit periods (budget 640), channel 9 443.2, channel 2 539.6, channel 6
                        475.2 (budget 832); first LOCK 475.0 to 475.9 bit periods (budget
-                       832); 113 s wall time
+                       832); 31.3 s
 top_false_lock         5 false LOCKs on the copy (target 5), each held 7.00 frames (4 of them
                        suspect) and left at the model's boundary; LOCK on the true boundary
                        (frame 12 on every channel) 737 to 748 bit periods, 6.58 to 6.68
@@ -681,28 +699,27 @@ top_false_lock         5 false LOCKs on the copy (target 5), each held 7.00 fram
                        each the next transmitted frame, up to the last that closed on the
                        line; 82 frames and 102 status records matched; s_smp_ready low in
                        0 cycles, 0 hazard-rule mismatches in 1,420,002 cycles; 0 gap cycles;
-                       15 s CPU
+                       6.2 s
 top_false_lock_clean   3 false LOCKs on the copy (channels 0, 2 and 5; target 3), each held
                        4.00 frames; LOCK on the true boundary after the enable: 1,004.9,
                        1,017.3 and 1,017.6 bit periods (8.97 to 9.09 frames) on those,
-                       271.0 to 305.6 (2.42 to 2.73 frames) on the other four (bound 1,376
+                       271.0 to 305.7 (2.42 to 2.73 frames) on the other four (bound 1,376
                        bit periods, 12.29 frames), and 8.59 to 8.68 frames after the start
                        of the candidate's slot on the three (bound 9, 9 frames less
-                       X + 32 bits); first LOCK 256.9 to 305.6 bit periods
+                       X + 32 bits); first LOCK 256.9 to 305.7 bit periods
                        (budget 592); relock 290 to 300 bit periods; 13 and 20 good frames
                        per channel to the end; 131 frames and 151 status records matched;
                        s_smp_ready low in 0 cycles with every slot of the 7-slot multiplexer
-                       taken, 0 hazard-rule mismatches; 0 gap cycles; 15 s CPU
+                       taken, 0 hazard-rule mismatches; 0 gap cycles; 7.3 s
 top_timing_pullin_1k   LOCK after 259.4, 260.4 and 385.3 bit periods on channels 0, 3 and 5
-                       (budgets 544, 496 and 544) and after 247.4 to 390.4 on the other four
-                       (budgets 496 and 544); 28 frames matched, 0 gap cycles, s_smp_ready
-                       never low; 24,540,033 cycles in 333 s of test time (212 s of
-                       simulator CPU time)
+                       (budgets 544, 496 and 544) and after 247.3 to 390.4 on the other four
+                       (budgets 496 and 544); 28 frames and 42 status records matched, 0 gap
+                       cycles, s_smp_ready never low; 24,540,033 cycles in 115 s
 top_timing_pullin_64k  LOCK after 439.5, 481.5, 415.5 and 420.5 bit periods on channels 7, 0,
                        5 and 6 (budgets 496, 544, 592 and 640) and after 390.5 to 524.5 on
                        the other four (budgets 544 to 640); 20 frames and 36 status records
                        matched, 0 gap cycles, s_smp_ready never low; 500,036 cycles in
-                       FILL_FROM_TEST s of test time
+                       2.7 s
 =====================  ======================================================================
 
 5.1 Cycle slips, sync-word errors and MISS_LIMIT
