@@ -31,9 +31,9 @@ changed). Stimulus and expected frames are generated into ``build/usecase/`` at
 test time by ``tests/model/usher_stim.py``. All seeds (transmitter and channel,
 multiplexer, sink, random initial state) are named in the scenario files.
 
-Why Verilator only: the BER points are about 32 million cycles each, the rate change
-31.5 million and the other two tests 2 to 3 million; Icarus simulates the same testbench far too slowly
-for the CI budget. The bound checkers need Verilator anyway.
+Why Verilator only: the BER points are 32.4 million cycles each, the rate change
+31.5 million, the reconfiguration 5.3 million and the bad input 2.8 million; Icarus
+simulates the same testbench far too slowly for the CI budget. The bound checkers need Verilator anyway.
 
 Flow of one test
 ================
@@ -62,8 +62,9 @@ signal per channel: 42 frames of 512 payload bits (21,504 bits) per channel from
 LOCK on, when LOCK holds.
 
 Points: 6, 7 and 8 dB. At 8 dB theory gives about 33 errors in the 172,000
-payload bits, so even there the two-sigma spread of the implied Eb/N0 is about
-0.15 dB, well inside the 1 dB limit. 4 dB was tried first and dropped as a point:
+payload bits, so even there the two-sigma spread of the implied Eb/N0 stays well
+inside the 1 dB limit: 7.53 to 7.93 dB for the 51 errors counted at 8 dB
+(``implied_2sigma_db``, make test, ber_64k). 4 dB was tried first and dropped as a point:
 there the receiver model (and the design, which matches it) loses LOCK and
 regains it several times per channel (32 lock entries for 8 channels in 420 ms),
 about ten frames per channel are delivered misaligned by a bit slip, and the error
@@ -71,8 +72,9 @@ count no longer measures the demodulator alone. At 6 dB, as at 7 and 8 dB, every
 channel locks once (one lock rise per channel) and counts 20,992 to 21,504 payload
 bits, at least the 20,000 required (``make test``, ber_64k).
 
-Each point is its own simulation (make runs them in parallel, one core each); the
-``ber_64k`` check reads the three logs.
+Each point is its own simulation (make runs them in parallel, one core each; 147 to
+164 s of simulator CPU time each in ``make test``); the ``ber_64k`` check reads the
+three logs.
 
 =================================  =========================================================
 check                              pass when
@@ -136,6 +138,15 @@ The scenario sets the scoreboard's lock tolerance to 3 samples (default 2): with
 random interleaving up to three samples of a channel can be accepted on s_smp
 between the boundary sample and the lock output, which is the pipeline latency,
 not a timing difference.
+
+Measured by ``make test`` (usecase_reconfig): first LOCK after 226.3 to 866.5 bit
+periods (budgets 544 to 1,216), every channel in LOCK before the first write; channel 3's
+lock fell 12 cycles after its write and rose again 362.2 bit periods after it (budget
+640), with no frame between and 11 frames after; channel 5's lock fell 6 cycles after the
+disable and rose 324.7 bit periods after the enable (budget 640), with 8 frames after;
+channels 0, 1, 2, 4, 6 and 7 kept LOCK (one lock edge each) with 23, 14, 7, 14, 10 and 32
+frames, none dropped, every frame sent wholly after LOCK delivered; 138 frames matched the
+model in 5,330,550 cycles; 24.8 s of simulator CPU time.
 
 A cfg write that changes the bit rate or the frame length of a running channel is
 ``usecase_rate_change`` (below). A complemented sync word was tried as the
@@ -207,7 +218,7 @@ cycles before it (``recent=3``); lock fell 4 and 22 cycles after the writes; LOC
 2,357.1 bit periods at 8 kbit/s N = 64 (budget 3,520), 1,333.9 at 64 kbit/s N = 32
 (budget 1,984) and 341.7 at 1 kbit/s N = 1 (budget 496); 531 frames matched the model in
 31,540,051 cycles, channels 1 to 3 kept LOCK with 297, 53 and 177 frames and none lost;
-296 s of simulator CPU time.
+161 s of simulator CPU time.
 
 usecase_bad_input: bad input (use case 6)
 =========================================
@@ -266,6 +277,16 @@ channels 6, 7                      in LOCK before their rejected cfg; lock drops
                                    for frames already committed); no new LOCK
 =================================  =========================================================
 
+Measured by ``make test`` (usecase_bad_input): err_input with its 16 edges, each at
+its event's channel-0 sample or one sample later; err_overrun set once, inside the 20 ms
+sink stall, and cleared with err_input by the 30 ms err_clear; 9 whole frames dropped on
+overrun (2, 3, 2 and 2 on channels 0 to 3), every delivered frame complete; channels 0 to
+3 in LOCK throughout (one lock edge each); channels 4 and 5 never locked and delivered no
+frame; on channels 6 and 7 lock fell 2 cycles after the rejected write, with no frame and
+no LOCK after it; no frame on channels 9, 12 and 15; LOCK after 220.7 to 369.1 bit
+periods (budgets 544 to 640); 58 frames matched the model in 2,760,067 cycles; 14.0 s of
+simulator CPU time.
+
 Stimulus edit. ``usher_stim.py`` sends every channel's samples for the whole run.
 The test writes the stimulus as text and replaces each sample of a channel at or
 above CHANNELS outside the window by one idle cycle, so that every other record
@@ -282,9 +303,9 @@ Known issues and weaknesses
   ======  ========  ======  ==========  ==========  =======  ========
   Eb/N0   bits      errors  BER         theory      implied  delta
   ======  ========  ======  ==========  ==========  =======  ========
-  6 dB    171,520   620     3.61e-3     2.39e-3     5.57 dB  -0.43 dB
-  7 dB    172,032   236     1.37e-3     7.73e-4     6.52 dB  -0.48 dB
-  8 dB    171,520   52      3.03e-4     1.91e-4     7.69 dB  -0.31 dB
+  6 dB    171,520   627     3.66e-3     2.39e-3     5.56 dB  -0.44 dB
+  7 dB    172,032   237     1.38e-3     7.73e-4     6.51 dB  -0.49 dB
+  8 dB    171,520   51      2.97e-4     1.91e-4     7.71 dB  -0.29 dB
   ======  ========  ======  ==========  ==========  =======  ========
 
   With the first settings table (AGC average over 4 updates, 64 kbit/s carrier
@@ -293,7 +314,7 @@ Known issues and weaknesses
   was checked by a one-off probe, not part of make test: an ideal coherent receiver
   (known carrier phase and bit timing) on the same transmitter's samples, 400,000
   bits per point, got 2.32e-3 at 6 dB (theory 2.39e-3) and 1.68e-4 at 8 dB (theory
-  1.91e-4). The margin to the 1 dB limit is about 0.5 dB (0.52 dB at 7 dB).
+  1.91e-4). The margin to the 1 dB limit is about 0.5 dB (0.51 dB at 7 dB).
 * Fletcher-32 modulo 65535 does not detect a frame whose every word, checksums
   included, is complemented (a polarity error for the whole frame). The frame close
   (specification, section 6) makes up for it when a Costas cycle slip complements a
