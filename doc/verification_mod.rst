@@ -246,9 +246,9 @@ LOCK showed a sync-word bit error. The closest to its limit is channel 6 on the 
 line (1,658.3 of 1,984 bit periods, 84 %).
 
 Run time: a scenario runs until the 1 kbit/s channels have two frames after LOCK, 48.6
-million cycles (clean) and 41.0 million cycles (12 dB). In ``make test`` on a shared,
-loaded 8-core machine they took 1,230 s and 1,074 s (901 s and 767 s of processor time),
-past the default 900 s per-test limit (``TEST_TIMEOUT``), so both have a limit of 2,400 s
-of their own (``LOOPBACK_TIMEOUT`` in ``tests/loopback/loopback.mk``); reaching it fails
-the test. In an earlier run with the usher_mod checker bound as well (not part of
-``make test``), they took 829 s and 695 s of processor time.
+million cycles (clean) and 41.0 million cycles (12 dB). In ``make test`` (three tests at a
+time on a shared 8-core machine) they took 462 s and 378 s, all of it simulator CPU
+time. Both have a limit of 2,400 s of their own (``LOOPBACK_TIMEOUT`` in
+``tests/loopback/loopback.mk``), above the default 900 s per-test limit
+(``TEST_TIMEOUT``), so that a loaded machine does not fail them on time alone; reaching
+it fails the test.
