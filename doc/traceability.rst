@@ -38,22 +38,26 @@ their test plans, their check scripts and the verdicts and ``FIGURE`` lines of t
 logs; their testbenches were not read for this document.
 
 Logs read. The audit was made on the log of one full ``.ci/run`` of release 1.0 on a clean
-clone. Its figures and test verdicts have since been brought to one full ``.ci/run`` of
-this tree on a clean clone (``make lint``, ``test``, ``elab``, ``coverage``, ``formal``,
-``mutants``), whose log and the log and ``FIGURE`` lines of each of its tests were read:
-the "run read" below is that run, and the `Test run read`_ section gives its verdicts.
+clone. Its test figures and verdicts have since been brought to one ``make test`` of this
+tree on a fresh clone (148 tests, three at a time, 34 minutes on a shared 8-core machine),
+whose log and the log and ``FIGURE`` lines of each of its tests and the reports of its
+model loop checks were read: the "run read" below is that run, and the `Test run read`_
+section gives its verdicts. The ``make lint``, ``elab``, ``coverage``, ``formal`` and
+``mutants`` verdicts and figures are those of the ``.ci/run`` of this tree (FILL_FROM_CI).
 This tree adds to release 1.0 the false-alignment rule of the frame synchronizer, the port
 minimum delays, the timing step at mid that retards the bit NCO as well as advances it,
 and the timing lock detector with its wide timing gear; for this update only the figures,
-the verdicts, the test names and the README entry names were brought to the run read, and
-the statuses and Findings were not audited again, except where a figure of the run read
-changes them (the CI time, the LOCK margins, the bit-timing proofs), and for the rows that
-the timing lock detector touches and the finding of its drawn links. Read as well, of an
-earlier run: the log of the gate-level and power targets (``gls-synth``, ``gls-routed``,
-``gls-xprop-synth``, ``gls-xprop-routed``, ``power``) on the netlists of the sign-off
-layout of the RTL with the false-alignment rule, before the timing step at mid could
-retard. No log of ``make pnr-demod``, ``pnr-mod`` or ``gls-mod`` was read: their figures
-are those that the README and ``doc/implementation_flow.rst`` record.
+the verdicts and the test names were brought to the run read (the README entry names were
+only searched for by name), and the statuses and Findings were not audited again, except
+where a figure of the run read changes them (the LOCK margins), and for the rows that the
+timing lock detector touches and the finding of its drawn links. No layout, gate-level or
+power run of this tree's RTL, with the timing lock detector, was read (FILL_FROM_LAYOUT).
+Read as well, of an earlier run: the log of the gate-level and power targets
+(``gls-synth``, ``gls-routed``, ``gls-xprop-synth``, ``gls-xprop-routed``, ``power``) on
+the netlists of the sign-off layout of the RTL with the false-alignment rule, before the
+timing step at mid could retard. No log of ``make pnr-demod``, ``pnr-mod`` or ``gls-mod``
+was read: their figures are those that the README and ``doc/implementation_flow.rst``
+record.
 
 Status.
 
@@ -97,8 +101,8 @@ Features and interfaces
        usher_costas_loop
      - loop_acquisition (every strobe equals the model, settle against the line truth)
      - unit_dco, unit_mixer, unit_costas_loop, unit_fll, unit_carrier_lock
-     - carrier settled in FILL_FROM_TEST bit periods, budget 256; 8 of 8 channels bit exact
-       against the model (FILL_FROM_TEST strobes) (make test, loop_acquisition)
+     - carrier settled in 44.6 to 112.3 bit periods, budget 256; 8 of 8 channels bit exact
+       against the model (118,402 strobes) (make test, loop_acquisition)
      - met
    * - Early-late gate bit synchronization
      - 5.3, 5.8, 5.9
@@ -108,10 +112,10 @@ Features and interfaces
        0.46 .. 0.54 bit from it)
      - unit_bit_nco, unit_bit_sync, unit_timing_lock; make formal (bit_timing,
        timing_lock); model_loop_lock_1k, model_loop_lock_64k
-     - timing settled in FILL_FROM_TEST bit periods, budget 256 (make test,
-       loop_acquisition); top_timing_pullin_1k LOCK FILL_FROM_TEST bit periods (limits 496
-       and 544); top_timing_pullin_64k LOCK FILL_FROM_TEST bit periods (limits 496 to 640)
-       (make test)
+     - timing settled in 15.8 to 49.5 bit periods, budget 256 (make test,
+       loop_acquisition); top_timing_pullin_1k LOCK 247.3 to 390.4 bit periods (limits 496
+       and 544); top_timing_pullin_64k LOCK 390.5 to 524.5 bit periods (limits 496 to 640);
+       unit_timing_lock 21,928 vectors, 64 of 64 gear inputs (make test)
      - met; listed ("Timing loop: rare late timing settle figures"); see Findings (c)
    * - 32-bit sync-word frame synchronization
      - 6
@@ -180,8 +184,8 @@ Features and interfaces
      - usher_demod (illegal values stop elaboration)
      - top_one_channel (1), top_full_rate and top_cfg_full_rate (16), the others at 8
      - unit_issue_ch1, _ch16, unit_cfg_store_ch1, _ch16, unit_issue_cfg_rate (16),
-       unit_issue_cfg_rate_ch8; make elab at 1, 8, 16 in both views and stop at 0 and 17
-       (PASS); make lint at 1 and 16 (PASS)
+       unit_issue_cfg_rate_ch8; make elab at 1, 8, 16 in both views and stop at 0 and 17,
+       make lint at 1 and 16 (FILL_FROM_CI)
      - -
      - met
    * - SMP_W = 12
@@ -215,7 +219,7 @@ Features and interfaces
        channels waiting in the frame buffer under long sink stalls, no overrun allowed)
      - unit_frame_sync (N = MAXLEN), unit_frame_out, unit_frame_queue (MAXLEN 256)
      - 48 frames of 256 words matched, the 3 with a line error out with sum_ok low, 0 gap
-       cycles, no err_overrun; LOCK FILL_FROM_TEST bit periods (budget 12,736) (make
+       cycles, no err_overrun; LOCK 8,667.1 to 12,354.6 bit periods (budget 12,736) (make
        test, top_max_length)
      - met; see the LOCK row for its margin
    * - SYNC_ERRS = 2
@@ -234,9 +238,9 @@ Features and interfaces
        falls at the model's boundary, relock within the budget; channel 4: one and two
        misses, flywheel frames, LOCK kept)
      - unit_frame_sync, _p0, _p7; make formal (frame_sync)
-     - lock fell at the model's boundary on channels 5 and 7 and rose again after FILL_FROM_TEST
-       bit periods (budget 832); FILL_FROM_TEST frames out with sum_ok low as the model says, FILL_FROM_TEST of
-       them complemented (make test, top_slip_and_misses)
+     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9
+       and 576.0 bit periods (budget 832); 22 frames out with sum_ok low as the model says,
+       5 of them complemented (make test, top_slip_and_misses)
      - met
    * - IHP SG13G2, one 80 MHz clock
      - implementation.rst, implementation_flow.rst
@@ -248,7 +252,8 @@ Features and interfaces
        the port minimum delays and the two-sided timing step at mid: setup +0.688 / +5.592
        ns, hold +0.169 / +0.066 ns, port hold in +0.554 / +0.168 ns, out +1.542 / +0.638
        ns, 0 DRC, 0 unrouted, 36,483 cells (make pnr, pnr-demod, check output read; README
-       and implementation_flow.rst)
+       and implementation_flow.rst); this tree's RTL, with the timing lock detector:
+       FILL_FROM_LAYOUT
      - recorded
    * - One sample per clock: 16 channels at 5 MS/s fill it exactly
      - 4.1, 4.2
@@ -313,7 +318,8 @@ The two parts built first
      - usher_dco, usher_costas_loop, usher_agc
      - loop_acquisition, loop_agc_steps, loop_level_sweep
      - unit_dco, unit_costas_loop, unit_agc and their variants
-     - AGC steps after settling, at most 1 per 1,000 bits: FILL_FROM_TEST (make test,
+     - AGC steps after settling, at most 1 per 1,000 bits: 1 step in 82,944 bits on one
+       64 kbit/s channel (0.01 per 1,000), none on the other six (make test,
        loop_agc_steps): a design target
      - met; loop_level_sweep fails its cross-level settle check: listed
        (tests/known_failures.txt)
@@ -322,15 +328,15 @@ The two parts built first
      - usher_costas_loop, usher_bit_sync, usher_timing_lock, usher_agc
      - loop_stability (78, 156, 625, 2,500, 5,000 samples per bit)
      - model_loop_acquisition_1k, model_loop_agc_steps (receiver model only)
-     - no slip and no bit error after the budget, FILL_FROM_TEST bits at 78, FILL_FROM_TEST at 5,000 (make
-       test, loop_stability)
+     - no slip and no bit error after the budget, 25,344 and 25,345 bits at 78, 143 and
+       144 at 5,000 (make test, loop_stability)
      - met
    * - Integrate-and-dump accumulators sized for 5,000 samples
      - 5.4
      - usher_integrator
      - loop_fullscale
      - unit_integrator (5,000 full-scale products of each sign, chained)
-     - largest running sum FILL_FROM_TEST of 16,777,215 (make test, loop_fullscale)
+     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
      - met
 
 Use cases and acceptance tests
@@ -382,8 +388,8 @@ Use cases and acceptance tests
      - top_acceptance (scenario read: 3 x 1, 3 x 8, 2 x 64 kbit/s, offsets up to
        +-200 Hz, random phases, 12 dB, random interleaving, 30 % sink stalls)
      - -
-     - all FILL_FROM_TEST matched, none marked good wrongly, none complemented (make test,
-       top_acceptance)
+     - all 172 frames after LOCK matched, none marked good wrongly, none complemented
+       (make test, top_acceptance)
      - met; no frame of this run was corrupted, so "never marked good" is exercised by
        top_slip_and_misses and top_max_length
    * - Use case 2: SCAN accepts the sync word in either polarity with at most SYNC_ERRS
@@ -416,9 +422,9 @@ Use cases and acceptance tests
        frames)
      - unit_frame_sync (MISS_LIMIT - 1 and MISS_LIMIT misses, flywheel frames); make
        formal (fs_lock_exit)
-     - lock fell at the model's boundary on channels 5 and 7 and rose again after FILL_FROM_TEST
-       bit periods (budget 832); FILL_FROM_TEST frames out with sum_ok low as the model says, FILL_FROM_TEST of
-       them complemented (make test, top_slip_and_misses)
+     - lock fell at the model's boundary on channels 5 and 7 and rose again after 575.9
+       and 576.0 bit periods (budget 832); 22 frames out with sum_ok low as the model says,
+       5 of them complemented (make test, top_slip_and_misses)
      - met
    * - Use case 1 and 2: a LOCK on a false alignment (the sync word copied at a fixed
        place in every payload) ends, and the channel locks on the true boundary
@@ -429,8 +435,13 @@ Use cases and acceptance tests
        the specification's bound, every frame after it good to the end
      - unit_frame_sync (exit, count restart, priority over an inverted hit and MISS_LIMIT);
        make formal (frame_sync, frame_sync_cover); model_loop_false_lock
-     - see the README's "Measured figures" (make test, top_false_lock,
-       top_false_lock_clean, model_loop_false_lock)
+     - top_false_lock: 5 of 5 false LOCKs left, LOCK on the true boundary 737 to 748 bit
+       periods after the first clean slot (bound 784); top_false_lock_clean: 3 false LOCKs,
+       LOCK on the true boundary within 1,017.6 bit periods of the enable (bound 1,376);
+       model_loop_false_lock: 22 of 48 links with a frame-tail lead and 48 of 48 with early
+       sync-word errors locked on the copy, every one left and recovered within its bound
+       (972.1 of 1,008 and 748.0 of 784 bit periods), none of 48 with a random lead (make
+       test)
      - met (this row added after release 1.0, with the rule; not part of the audit read
        below)
    * - Use case 2 acceptance: LOCK within 256 bit periods plus three frames after enable,
@@ -443,14 +454,16 @@ Use cases and acceptance tests
        (64 kbit/s, line timing 0.46 .. 0.54 bit from it, eight channels, N 1 to 4)
      - model_loop_lock_1k (receiver model, 800 such links); model_loop_lock_64k (receiver
        model, 4,000 framed links at 64 kbit/s with the timing phase 0.45 .. 0.55 bit)
-     - 1 kbit/s FILL_FROM_TEST (limit 544); 8 kbit/s FILL_FROM_TEST (832, 1,216); 64 kbit/s FILL_FROM_TEST
-       (1,984, 3,520) bit periods (make test, top_acceptance); top_timing_pullin_1k FILL_FROM_TEST
-       (limits 496 and 544); top_timing_pullin_64k FILL_FROM_TEST (limits 496 to 640);
-       model_loop_lock_1k FILL_FROM_TEST of 800 after the budget, worst FILL_FROM_TEST; model_loop_lock_64k
-       FILL_FROM_TEST of 4,000 after the budget, worst FILL_FROM_TEST (make test)
-     - met; margins: top_max_length channel 2 at FILL_FROM_TEST of 12,736 (listed, "Tight
-       LOCK margins"); top_full_rate's 1 kbit/s channels at FILL_FROM_TEST of 496;
-       usecase_rate_change (FILL_FROM_TEST) and the loopback runs within their limits. A
+     - 1 kbit/s 333.8 to 350.8 (limit 544); 8 kbit/s 468.8 to 853.8 (832, 1,216); 64 kbit/s
+       1,480.0 and 2,862.3 (1,984, 3,520) bit periods (make test, top_acceptance);
+       top_timing_pullin_1k 247.3 to 390.4 (limits 496 and 544); top_timing_pullin_64k
+       390.5 to 524.5 (limits 496 to 640); model_loop_lock_1k 0 of 800 after the budget,
+       worst 487.5 of 496; model_loop_lock_64k 0 of 4,000 after the budget, worst 491.6 of
+       496 (make test)
+     - met; margins: top_max_length channel 2 at 12,354.6 of 12,736 (listed, "Tight
+       LOCK margins"); top_full_rate's 1 kbit/s channels at 237.5 to 276.4 of 496;
+       usecase_rate_change (2,357.1 of 3,520, 1,333.9 of 1,984, 341.7 of 496) and the
+       loopback runs (the closest 1,658.3 of 1,984) within their limits. A
        false sync candidate in the lead bits can put LOCK after the budget (2 of 4,000
        drawn links in the receiver model): see Findings (c)
    * - Use case 3 acceptance: 8 channels x 20,000 bits at 64 kbit/s, three Eb/N0 points,
@@ -459,7 +472,9 @@ Use cases and acceptance tests
      - usher_demod
      - ber_64k (at least 20,000 payload bits per channel checked; both directions)
      - model_loop_ber (receiver model)
-     - 6 dB FILL_FROM_TEST, 7 dB FILL_FROM_TEST, 8 dB FILL_FROM_TEST dB, about FILL_FROM_TEST bits each (make test, ber_64k)
+     - 6 dB -0.44, 7 dB -0.49, 8 dB -0.29 dB from theory (implied Eb/N0 5.56, 6.51 and
+       7.71 dB), 171,520 to 172,032 bits each (make test, ber_64k); receiver model loss
+       0.44, 0.33 and 0.38 dB (make test, model_loop_ber)
      - met
    * - Use case 4: a disabled channel or an empty cycle writes no context; datapath
        registers hold through enables
@@ -478,8 +493,9 @@ Use cases and acceptance tests
      - make power (two routed-netlist runs)
      - -
      - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power);
-       on this tree's layout (port minimum delays, two-sided timing step): 4.054 mW vs
-       11.980 mW, ratio 0.338 (make power, log read)
+       on the layout of the RTL with the port minimum delays and the two-sided timing step,
+       before the timing lock detector: 4.054 mW vs 11.980 mW, ratio 0.338 (make power, log
+       read); on this tree's RTL: FILL_FROM_LAYOUT
      - met
    * - Use case 5: a cfg write resets only its own channel to SCAN
      - 4.3
@@ -498,8 +514,8 @@ Use cases and acceptance tests
      - -
      - usecase_reconfig: the six channels not written kept LOCK (one lock edge each), every
        frame matched; top_cfg_full_rate: lock never fell on the 11 channels not written,
-       FILL_FROM_TEST consecutive frames each; rewritten channels relocked after FILL_FROM_TEST bit
-       periods (budgets 640, 832) (make test)
+       18 (64 kbit/s) or 7 (32 kbit/s) consecutive frames each; rewritten channels relocked
+       after 347.4 to 539.6 bit periods (budgets 640, 832) (make test)
      - met; usecase_reconfig has no README row (top_cfg_full_rate's figure stands in the
        README's s_smp_ready row)
    * - Use case 6: a sample with a channel number at or above CHANNELS is dropped and
@@ -551,8 +567,8 @@ Corner cases
      - top_sync_in_payload (the word and its complement at random offsets in every
        payload; every frame after LOCK matches, none with sum_ok low)
      - unit_frame_sync (plain and inverted, aligned and not)
-     - LOCK FILL_FROM_TEST bit periods on the channels with false candidates against 832
-       (printed, not checked); FILL_FROM_TEST falls from CHECK; FILL_FROM_TEST frames matched (make test,
+     - LOCK 1,183.2 to 1,375.5 bit periods on the channels with false candidates against
+       832 (printed, not checked); 10 falls from CHECK; 75 frames matched (make test,
        top_sync_in_payload)
      - met; listed ("Sync word inside the payload"); see Findings (c)
    * - Inverted carrier polarity
@@ -576,7 +592,7 @@ Corner cases
      - usher_integrator, usher_mixer
      - loop_fullscale (full scale, clipped carrier, square waves)
      - unit_integrator; unit_mixer_smp8, _smp11 (the mixer limit at x = -2^(SMP_W-1))
-     - largest running sum FILL_FROM_TEST of 16,777,215 (make test, loop_fullscale)
+     - largest running sum 3,316,046 of 16,777,215 (make test, loop_fullscale)
      - met
 
 Verification environment
@@ -609,7 +625,7 @@ Verification environment
    * - Python receiver model from the specification produces the expected frames
      - tests/model/usher_model.py
      - model_selfcheck; every top and unit test compares against it
-     - met (model_selfcheck: FILL_FROM_TEST checks); that it was written by someone other than the
+     - met (model_selfcheck: 58 of 58 checks); that it was written by someone other than the
        designer is stated in the plans and cannot be checked from the files
    * - Tests run in Verilator and Icarus
      - ``tests/*/*.mk``
@@ -618,7 +634,7 @@ Verification environment
        verification.rst 6
    * - Yosys and OpenROAD-flow-scripts for implementation
      - flow/
-     - make elab (PASS), make synth, make pnr
+     - make elab (FILL_FROM_CI), make synth, make pnr
      - met (make pnr-demod recorded)
 
 CI and sign-off rules
@@ -635,38 +651,41 @@ CI and sign-off rules
    * - lint: Verilator -Wall and slang, every waiver with a reason (rtl/lint_waivers.vlt),
        Verible format check
      - make lint
-     - PASS: Verilator -Wall and slang at the defaults and at CHANNELS 1, 16, SMP_W 8, 16,
-       MAXLEN 300, PHASE_W 20, 28, usher_mod at its settings, Verible check of 123 files;
-       the waivers' reasons were not read here
+     - FILL_FROM_CI (make lint in the ``.ci/run`` of this tree): Verilator -Wall and slang
+       at the defaults and at CHANNELS 1, 16, SMP_W 8, 16, MAXLEN 300, PHASE_W 20, 28,
+       usher_mod at its settings, Verible check of FILL_FROM_CI files; the waivers' reasons
+       were not read here
      - met
    * - test: self-checking unit and top-level tests, directed and random on fixed seeds,
        bad input, reset in operation, random initial state, assertions on, measuring the
        targets
      - make test
-     - run read: FILL_FROM_TEST tests registered, FILL_FROM_TEST passed, FILL_FROM_TEST failed, FILL_FROM_TEST known
-       failures (tests/known_failures.txt); see `Test run read`_
-     - met; listed (FILL_FROM_TEST known failures)
+     - run read: 148 tests registered, 145 passed, 0 failed, 3 known failures
+       (tests/known_failures.txt); see `Test run read`_
+     - met; listed (3 known failures)
    * - elab: no unintended latch, combinational loop, undriven or multiply driven net
      - make elab
-     - PASS in the run read: usher_demod at CHANNELS 1, 8, 16 in both views (latches only in
-       the clock-gate model), stops at 0 and 17; usher_mod at six settings in both views,
-       its ten illegal settings stopped
+     - FILL_FROM_CI (make elab in the ``.ci/run`` of this tree): usher_demod at CHANNELS 1,
+       8, 16 in both views (latches only in the clock-gate model), stops at 0 and 17;
+       usher_mod at six settings in both views, its ten illegal settings stopped
      - met
    * - CI time: about ten minutes for lint, test, elab; about half an hour with the three
        later targets
      - (the CI command)
-     - the run read (lint, test, elab, coverage, formal, mutants) took FILL_FROM_CI of
-       wall time on an 8-core machine shared with other jobs; its log gives no time per
-       target. The release 1.0 run took 31 min 56 s
+     - the ``.ci/run`` of this tree (lint, test, elab, coverage, formal, mutants) took
+       FILL_FROM_CI of wall time on an 8-core machine shared with other jobs; its log gives
+       no time per target. The run read (make test alone, three tests at a time) took 34
+       minutes. The release 1.0 run took 31 min 56 s
      - FILL_FROM_CI (against about half an hour, on a shared machine; not measured on an
        idle machine for this tree); the ten minutes of lint, test and elab not measured
        apart; no make target measures it
    * - coverage: 90 % of lines and branches, every exclusion with a reason, the plan's cover
        points
      - make coverage
-     - run read, 32 runs: FILL_FROM_CI of lines, FILL_FROM_CI of branches, FILL_FROM_CI
-       of 45 cover points hit (make coverage); cp_tl_lock_cleared and cp_tl_average_top
-       are hit only on the timing-lock unit bench (verification_signoff.rst 2.2)
+     - ``.ci/run`` of this tree, 32 runs: FILL_FROM_CI of lines, FILL_FROM_CI of
+       branches, FILL_FROM_CI of 45 cover points hit (make coverage); cp_tl_lock_cleared
+       and cp_tl_average_top are hit only on the timing-lock unit bench
+       (verification_signoff.rst 2.2)
      - met
    * - formal: SymbiYosys proves the key control properties, each also as concurrent SVA in
        Verilator
@@ -681,15 +700,16 @@ CI and sign-off rules
        invariants (1.2), none for the bit-timing loop's phase floor, rate integrator and
        window lengths and none for the timing lock average's split and band properties
        (1.1). The control-path proof takes the sync word from six fixed words only; the
-       sync-check proof covers the rest. Run read: FILL_FROM_CI (make formal)
+       sync-check proof covers the rest. In the ``.ci/run`` of this tree: FILL_FROM_CI (make
+       formal)
      - met; CHANNELS 16 not proved (the plan and the README's known issues say so); the
        bit-timing and timing-lock properties without an SVA twin are not in the README's
        known issues
    * - mutants: 30 one-line faults drawn with shuf, half in control logic, one table,
        copies only; a survivor gets a test or an equivalence proof; at most two waived
      - make mutants
-     - run read: FILL_FROM_CI (make mutants); the 30 rows were drawn from the released
-       RTL, none from usher_timing_lock
+     - ``.ci/run`` of this tree: FILL_FROM_CI (make mutants); the 30 rows were drawn from
+       the released RTL, none from usher_timing_lock
      - met; listed (no eqy proof for c04)
    * - pnr: every block routed, no router DRC violation, no negative setup or hold slack at
        slow and fast, 80 MHz, delays on all ports
@@ -700,16 +720,18 @@ CI and sign-off rules
        implementation_flow.rst, logs not read. Those hold figures did not cover the
        ports (the 3.75 ns was also the minimum delay). After the release, with minimum
        delays of 0 ns in and -0.1 ns out: usher_mod setup +2.784 / +6.443 ns, hold +0.185
-       / +0.044 ns (an input path); usher_demod (this tree's RTL) setup +0.688 / +5.592
-       ns, hold +0.169 / +0.066 ns; 0 DRC, 0 unrouted for both (pnr-mod, pnr-demod, their
-       check logs read)
+       / +0.044 ns (an input path); usher_demod (the RTL before the timing lock detector)
+       setup +0.688 / +5.592 ns, hold +0.169 / +0.066 ns; 0 DRC, 0 unrouted for both
+       (pnr-mod, pnr-demod, their check logs read); usher_demod of this tree's RTL:
+       FILL_FROM_LAYOUT
      - recorded
    * - The synthesized netlist passes one top-level test; from X in Icarus it leaves reset
        with every control output known
      - make gls-synth, gls-xprop; make gls-mod
      - usher_demod: gls-synth, gls-routed, gls-xprop-synth, gls-xprop-routed PASS on the
-       netlists of the sign-off layout (log read for the verdicts; figures in
-       implementation_flow.rst). usher_mod: gls-mod-synth, -routed, -xprop-synth,
+       netlists of the sign-off layout of the RTL with the false-alignment rule (log read for
+       the verdicts; figures in implementation_flow.rst); on this tree's RTL:
+       FILL_FROM_LAYOUT. usher_mod: gls-mod-synth, -routed, -xprop-synth,
        -xprop-routed PASS (implementation_flow.rst; log not read)
      - met for usher_demod; recorded for usher_mod
    * - Failing paths fixed in the RTL, not by relaxing the clock; every timing exception
@@ -757,7 +779,7 @@ House style and repository
      - rtl/ read by search: one module per file, no ``initial`` block, no asynchronous
        reset; the new include ``rtl/usher_popcount.vh`` holds one function, included
        inside the bodies of usher_frame_sync and usher_cfg_store; make lint and make elab
-       (PASS in the run read) cover the rest
+       (FILL_FROM_CI) cover the rest
      - met where searched
    * - ``s_`` and ``m_`` bus prefixes, ``_reg`` and ``_next`` registers, named constants
        and states, one port or statement per line, descriptive names, headers of one to
@@ -832,9 +854,8 @@ Companion blocks
 Test run read
 =============
 
-The logs read are those of the ``make test`` of the ``.ci/run`` above: of its FILL_FROM_TEST
-registered tests, FILL_FROM_TEST passed, FILL_FROM_TEST failed and FILL_FROM_TEST failed as tests/known_failures.txt
-lists.
+The logs read are those of the ``make test`` run above: of its 148 registered tests, 145
+passed, 0 failed and 3 failed as tests/known_failures.txt lists.
 
 .. list-table::
    :header-rows: 1
@@ -847,42 +868,53 @@ lists.
        (``unit_mod_*``, ``mod_*``), model_selfcheck, model_loop_acquisition_1k,
        model_loop_agc_steps, model_loop_ber, model_loop_false_lock,
        model_loop_copy_true_lock, model_loop_lock_1k, model_loop_lock_64k
-     - FILL_FROM_TEST (the two below apart)
-     - model_selfcheck FILL_FROM_TEST checks; unit_timing_lock FILL_FROM_TEST vectors; unit_frame_sync 879 closes; unit_fletcher 821
+     - PASS (the two below apart)
+     - model_selfcheck 58 of 58 checks; unit_timing_lock and unit_timing_lock_icarus 21,928
+       vectors (10,800 chained sequence bits, 4,200 settled-lock checks, 64 of 64 gear
+       inputs); unit_frame_sync 879 closes; unit_fletcher 821
        frames, 180 closed good; unit_cfg_store sync-word check 163 writes, 75 rejected as
        the reference says (SYNC_ERRS 0: 43 of 167, 7: 95 of 143); unit_issue_cfg_rate 0
        s_smp_ready low cycles over 128 writes (CHANNELS 16) and 120 (CHANNELS 8);
-       unit_mixer_smp8, _smp11 8,767 vectors each; model_loop_lock_1k FILL_FROM_TEST of 800 links
-       after the budget; model_loop_lock_64k FILL_FROM_TEST of 4,000 links after the budget
+       unit_mixer_smp8, _smp11 8,767 vectors each; model_loop_lock_1k 0 of 800 links
+       after the budget (worst 487.5 of 496 bit periods, median 386.0); model_loop_lock_64k
+       0 of 4,000 links after the budget (worst 491.6 of 496, median 397.5);
+       model_loop_acquisition_1k 40 runs, carrier settled within 80.6 and timing within 94.5
+       bit periods (budget 256), no slip; model_loop_agc_steps 0, 3 and 0 steps in 44,925
+       bits at 1, 8 and 64 kbit/s (at most 0.267 per 1,000 bits in one run);
+       model_loop_ber loss 0.44, 0.33 and 0.38 dB at 6, 7 and 8 dB, no timing lock drop;
+       model_loop_false_lock and model_loop_copy_true_lock PASS
    * - unit_issue_reset_ready, unit_cfg_store_reset_ready, loop_level_sweep
      - FAIL (known failures)
-     - ready low in the first cycle after reset, as tests/known_failures.txt says;
-       loop_level_sweep: 8 cross-level settle checks failed, every channel locked with
-       matched frames
+     - ready low in the first cycle after reset (5 of 5 resets each), as
+       tests/known_failures.txt says; loop_level_sweep: 2 cross-level settle checks failed
+       (carrier frequency entry 31.7 against 126.1 bit periods at 640 LSB, carrier phase
+       92.8 against 17.0 at 10 LSB; tolerance 64), every channel locked with matched frames
+       (133 in all)
    * - top_smoke, top_smoke_icarus, top_acceptance, top_reset, top_sync_in_payload,
        top_full_rate, top_one_channel
      - PASS
-     - frames matched: 38, 15, 173, 64, 75, 842, 29; top_full_rate 0 s_smp_ready low
+     - frames matched: 38, 16, 172, 64, 75, 842, 29; top_full_rate 0 s_smp_ready low
        cycles in 43,240,002 checked, 540 ms; top_one_channel 732,001 low cycles, 0
        mismatches; top_reset two epochs
    * - top_max_length, top_slip_and_misses, top_bit_slips, top_cfg_full_rate,
        top_false_lock, top_false_lock_clean, top_timing_pullin_1k, top_timing_pullin_64k
-     - FILL_FROM_TEST
-     - as in the rows above: FILL_FROM_TEST frames matched, 0 gap cycles each; top_bit_slips
-       relock FILL_FROM_TEST bit periods, each within its limit
+     - PASS
+     - as in the rows above: 48, 114, 148, 194, 82, 131, 28 and 20 frames matched, 0 gap
+       cycles each; top_bit_slips relock 385.0 to 959.0 bit periods, each within its limit
    * - usecase_bad_input, usecase_reconfig
      - PASS
      - bad input: 16 err_input edges as expected, err_overrun once, 9 whole frames
-       dropped, the rejected sync word (0x0000FFFF) left channel 5 disabled; reconfig: 137
+       dropped, the rejected sync word (0x0000FFFF) left channel 5 disabled; reconfig: 138
        frames matched
    * - loop_acquisition, loop_stability, loop_inverted, loop_fullscale, loop_agc_steps,
        ber_64k, usecase_rate_change, loopback_clean, loopback_noise
      - PASS
-     - as in the rows above; loop_inverted 137 frames matched; usecase_rate_change LOCK
+     - as in the rows above; loop_inverted 139 frames matched; usecase_rate_change LOCK
        after 2,357.1 (limit 3,520), 1,333.9 (1,984), 341.7 (496) bit periods
 
 No test of the run read hit its cycle watchdog or its time limit. ``make lint``,
-``elab``, ``coverage``, ``formal`` and ``mutants`` of the same run passed (rows above).
+``elab``, ``coverage``, ``formal`` and ``mutants`` are not part of it: their verdicts are
+those of the ``.ci/run`` of this tree (FILL_FROM_CI, rows above).
 
 Findings
 ========
@@ -916,11 +948,10 @@ Without one:
   inside a frame, AGC steps per 1,000 bits, the 40 dB input level range, the 0.5 dB BER
   design goal, the settling of each loop within 256 bit periods and the model's 1 kbit/s
   check over 20 seeds); the cell and flop counts have target "none".
-* The README's test, coverage, formal and mutant figures say they are of one
-  ``.ci/run`` of this tree on a clean clone, the run read; for this update every
-  ``make test`` row was brought to that run's figures, and the new tests of the timing
-  step at mid have rows (top_timing_pullin_1k with model_loop_lock_1k), as has
-  model_loop_copy_true_lock.
+* The README's test figures are to be those of the run read and its coverage, formal and
+  mutant figures those of the ``.ci/run`` of this tree (FILL_FROM_CI: not read for this
+  update); the tests of the timing step at mid have rows (top_timing_pullin_1k with
+  model_loop_lock_1k), as has model_loop_copy_true_lock.
 * The README now has rows for top_max_length, top_slip_and_misses and top_bit_slips, and
   top_cfg_full_rate in its s_smp_ready row; usecase_reconfig (the use case 5 acceptance
   test) still has none, its reconfiguration row is from usecase_rate_change.
@@ -932,11 +963,11 @@ Without one:
   close, which now catches complemented frames after a cycle slip, nor of the two-slip case
   of Findings (c) that the close leaves); "Formal proofs of the frame buffer and frame out
   run at CHANNELS = 1" (now also 2, 3 and 8); the formal row "8 of 8" (19 runs at the
-  release, 24 in the run read) and the coverage row "28 of 28 cover points" (31 at the
-  release, 39 in the run read). The README now says 256-word frames run in
+  release, 26 in this tree's make formal) and the coverage row "28 of 28 cover points" (31
+  at the release, 45 in this tree's plan). The README now says 256-word frames run in
   top_max_length, lists the complement word as a configuration error, the two-slip case
-  and the frame close, the proofs at 1, 2, 3 and 8 channels, and the proof and cover
-  counts of the run read.
+  and the frame close, and the proofs at 1, 2, 3 and 8 channels; its proof and cover
+  counts are those of the ``.ci/run`` of this tree (FILL_FROM_CI).
 * The README does not tell the integrator what changed at the ports: m_frm_sum_ok now needs
   the next sync word in the frame's polarity, a frame leaves 32 bit periods after its sum1
   word, a frame whose slot has not closed when a cfg write of its channel applies is not
@@ -953,13 +984,14 @@ Without one:
 * "usher_demod layout up to global routing" names ``make pnr``, but flow/check_pnr.py
   reads only the finished layout's reports; those figures came from the logs of an
   unfinished run of an earlier RTL. Now the README and implementation_flow.rst both give
-  the finished make pnr-demod run of this RTL: setup +0.736 / +6.164 ns, hold +0.163 /
+  the finished make pnr-demod run of the release 1.0 RTL (this tree's RTL:
+  FILL_FROM_LAYOUT): setup +0.736 / +6.164 ns, hold +0.163 /
   +0.085 ns, 0 DRC, 0 unrouted, 35,727 cells (34,301 after synthesis), 5,441 flops, 97
   clock gates (recorded, log not read); gls-synth, gls-routed, gls-xprop-synth,
   gls-xprop-routed and make power PASS (log read: 3.852 mW vs 11.692 mW, ratio 0.329,
   limit 0.40); pnr-mod and gls-mod PASS (recorded).
 * The README known issue "make pnr of usher_demod not finished" is gone; "Layout margins"
-  now gives the routed margins (setup 0.736 ns slow, hold 0.085 ns fast) and says that
+  now gives the routed margins (of this tree's RTL: FILL_FROM_LAYOUT) and says that
   KLayout DRC and LVS decks were not run.
 * Test plans: searched again for this update, ``doc/verification.rst`` no longer gives
   the 420 ms, 33.6 million-cycle top_full_rate run, ``doc/verification_usecases.rst`` no
@@ -979,9 +1011,10 @@ Without one:
   ``frame_close``, ``frame_confirmed``; usher_fletcher ``sum_ok``) builds it. Checked by
   model_selfcheck (a slip at every bit of three frames never delivers a corrupted frame
   marked good), unit_fletcher and unit_frame_sync, the formal frame-sync proof
-  (``fs_good_close_confirmed``, proved in the run read) and top_slip_and_misses (PASS in the
-  run read: 22 frames with sum_ok low as the model says, 5 of them complemented, none marked
-  good differs from what was sent). No probe was run for this document.
+  (``fs_good_close_confirmed``; its verdict in the ``.ci/run`` of this tree: FILL_FROM_CI)
+  and top_slip_and_misses (PASS in the run read: 22 frames with sum_ok low as the model
+  says, 5 of them complemented, none marked good differs from what was sent). No probe was
+  run for this document.
 * **Open: two slips in one frame slot leave a complemented frame marked good.** The
   specification says so itself (6, frame close): a slip in a frame's sync word and another
   between the end of its sum1 word and the E-th bit of the next sync word leave a
