@@ -305,47 +305,49 @@ LOCK: the acceptance errs on the safe side.
 Measured figures
 ================
 
-usher_demod at the default parameters, this tree's RTL (with the false-alignment rule and
-the timing step at mid that retards as well as advances) and constraints (with the port
-minimum delays): one ``make pnr-demod`` run on a clone of the tree (its check printed
-these figures), then ``make gls-synth gls-routed gls-xprop power`` on the netlists of that
-run:
+usher_demod at the default parameters, this tree's RTL (with the false-alignment rule,
+the timing step at mid that retards as well as advances, and the timing lock detector
+with its wide timing gear) and constraints (with the port minimum delays): one ``make
+pnr-demod`` run on a clone of the tree (its check printed these figures), then ``make
+gls-synth gls-routed gls-xprop power`` on the netlists of that run:
 
 ==========================================  ==================================================
 figure                                      value
 ==========================================  ==================================================
-setup slack, slow / fast corner             +0.688 ns / +5.592 ns, no failing endpoint (both:
+setup slack, slow / fast corner             +0.537 ns / +5.498 ns, no failing endpoint (both:
                                             s_cfg_sync_word -> the cfg store's held enable,
                                             the sync-word check after the 3.75 ns input
                                             delay)
-hold slack, slow / fast corner              +0.169 ns / +0.066 ns, no failing endpoint
-                                            (p7_prev_norm_i_reg, p7_prev_norm_q_reg to the
-                                            partition C entries, a bank straight into the
-                                            context)
-hold slack at the ports, slow / fast        inputs +0.554 / +0.168 ns (rst to the status
-                                            drop counter), outputs +1.542 / +0.638 ns
-                                            (the status output register to m_sts_dropped)
-router DRC errors, unrouted nets            0, 0 (antenna-violating nets 0); the detailed
-                                            router reached 0 after its 5th pass (19,731
-                                            faults after the first), then two rounds of
-                                            antenna diodes (15, 1) with incremental routing
-cells, flops, clock gates, SRAM macros      36,483 (34,528 after synthesis), 5,479, 97, 1
+hold slack, slow / fast corner              +0.132 ns / +0.065 ns, no failing endpoint
+                                            (a write-queue entry of the frame buffer to the
+                                            SRAM macro's data input)
+hold slack at the ports, slow / fast        inputs +0.916 / +0.309 ns (s_cfg_valid to the
+                                            issue stage's before-count), outputs +1.465 /
+                                            +0.620 ns (the status output register to
+                                            m_sts_agc_gain and m_sts_dropped)
+router DRC errors, unrouted nets            0, 0; one antenna-violating net after the flow's
+                                            antenna repair (p8_shift_reg_next[11],
+                                            cumulative metal area ratio 215.75 against 200;
+                                            README, known issues); the detailed router
+                                            reached 0 violations after its 7th pass (18,486
+                                            after the first)
+cells, flops, clock gates, SRAM macros      36,517 (34,420 after synthesis), 5,589, 97, 1
                                             (RM_IHPSG13_1P_4096x16_c3_bm_bist); clock-tree
-                                            synthesis placed 615 hold buffers
-standard-cell area, SRAM area, die          641,806 um2, 257,609 um2, 2,250,000 um2
+                                            synthesis placed 579 hold buffers
+standard-cell area, SRAM area, die          646,948 um2, 257,609 um2, 2,250,000 um2
 ``gls-synth``, ``gls-routed``               PASS each: 1 frame matched the model, LOCK after
-                                            249.5 bit periods (limit 496), 211,015 cycles,
-                                            211,008 checked for X; 246 s each
+                                            249.4 bit periods (limit 496), 211,015 cycles,
+                                            211,008 checked for X; 130 s and 120 s
 ``gls-xprop-synth``, ``-routed``            PASS each: every control output known from reset
                                             edge 1 of 8 on, 260 edges checked
-``power`` (typical corner, routed           eight channels 11.980 mW (clock 4.452, sequential
-parasitics, VCD of both runs)               3.846, combinational 3.654, SRAM 0.028, leakage
-                                            0.078); one of eight 4.054 mW (clock 2.614,
-                                            sequential 1.193, combinational 0.219); ratio
-                                            0.338, limit 0.40: PASS; 112,338 pins annotated
-                                            from each VCD, 21 antenna-diode pins from their
-                                            nets (release 1.0: 0.329); gls runs 425 s and
-                                            48 s
+``power`` (typical corner, routed           eight channels 11.970 mW (clock 4.453, sequential
+parasitics, VCD of both runs)               3.868, combinational 3.621, SRAM 0.028, leakage
+                                            0.078); one of eight 4.088 mW (clock 2.647,
+                                            sequential 1.193, combinational 0.220); ratio
+                                            0.341, limit 0.40: PASS; 112,089 pins annotated
+                                            from each VCD, 23 antenna-diode pins from their
+                                            nets (release 1.0: 0.329); gls runs 248 s and
+                                            29 s
 ==========================================  ==================================================
 
 The release 1.0 layout (old RTL, port delays of 3.75 ns as both maximum and minimum) had
@@ -353,16 +355,17 @@ setup +0.736 / +6.164 ns, hold +0.163 / +0.085 ns and 35,727 cells; its hold fig
 not cover the port paths.
 
 In the one-channel run the clock tree and the flops outside the clock gates (the control
-state of the issue stage, cfg store, frame buffer and frame out) carry most of the 4.05
+state of the issue stage, cfg store, frame buffer and frame out) carry most of the 4.09
 mW; the datapath banks and context entries of the seven idle channels take no clock.
 
 usher_mod at the default parameters, with the port minimum delays: one ``make pnr-mod``
 run (its check printed these figures) and ``make gls-mod`` on the netlists of that run.
-The run was made on the tree before the last comment edits of ``rtl/usher_mod.v`` and
-``rtl/usher_mod_buffer.v`` and the two new constants of ``rtl/usher_defs.vh`` (used by
-usher_demod only); the flow's synthesis of the present tree gives a byte-identical
-netlist (``1_2_yosys.v``) and the constraints are the same, so the layout is that of the
-present RTL:
+The run was made on a tree before the last comment edits of ``rtl/usher_mod.v`` and
+``rtl/usher_mod_buffer.v`` and before the later constants of ``rtl/usher_defs.vh`` (used
+by usher_demod only, the timing lock detector's among them); the flow's synthesis
+(``1_2_yosys.v``) of that tree and of the tree before the timing lock detector are
+byte-identical, and so are those of the tree before the timing lock detector and of
+this tree; the constraints are the same, so the layout is that of the present RTL:
 
 ==========================================  ==================================================
 figure                                      value

@@ -51,7 +51,9 @@ the verdicts and the test names were brought to the run read (the README entry n
 only searched for by name), and the statuses and Findings were not audited again, except
 where a figure of the run read changes them (the LOCK margins), and for the rows that the
 timing lock detector touches and the finding of its drawn links. No layout, gate-level or
-power run of this tree's RTL, with the timing lock detector, was read (FILL_FROM_LAYOUT).
+Read for this tree's RTL, with the timing lock detector: the check output of one
+``make pnr-demod`` run on a clone and the log of ``gls-synth``, ``gls-routed``,
+``gls-xprop-synth``, ``gls-xprop-routed`` and ``power`` on its netlists.
 Read as well, of an earlier run: the log of the gate-level and power targets
 (``gls-synth``, ``gls-routed``, ``gls-xprop-synth``, ``gls-xprop-routed``, ``power``) on
 the netlists of the sign-off layout of the RTL with the false-alignment rule, before the
@@ -253,7 +255,7 @@ Features and interfaces
        ns, hold +0.169 / +0.066 ns, port hold in +0.554 / +0.168 ns, out +1.542 / +0.638
        ns, 0 DRC, 0 unrouted, 36,483 cells (make pnr, pnr-demod, check output read; README
        and implementation_flow.rst); this tree's RTL, with the timing lock detector:
-       FILL_FROM_LAYOUT
+       setup +0.537 / +5.498 ns, hold +0.132 / +0.065 ns (slow / fast), port hold inputs +0.916 / +0.309 ns and outputs +1.465 / +0.620 ns, 0 DRC errors, 0 unrouted nets, 1 antenna-violating net, 36,517 cells, 5,589 flops, 97 clock gates (make pnr, pnr-demod, check output read)
      - recorded
    * - One sample per clock: 16 channels at 5 MS/s fill it exactly
      - 4.1, 4.2
@@ -495,7 +497,7 @@ Use cases and acceptance tests
      - one of eight 3.852 mW, all eight 11.692 mW: ratio 0.329, limit 0.40 (make power);
        on the layout of the RTL with the port minimum delays and the two-sided timing step,
        before the timing lock detector: 4.054 mW vs 11.980 mW, ratio 0.338 (make power, log
-       read); on this tree's RTL: FILL_FROM_LAYOUT
+       read); on this tree's RTL: 4.088 mW vs 11.970 mW, ratio 0.341 (make power, log read)
      - met
    * - Use case 5: a cfg write resets only its own channel to SCAN
      - 4.3
@@ -723,15 +725,17 @@ CI and sign-off rules
        / +0.044 ns (an input path); usher_demod (the RTL before the timing lock detector)
        setup +0.688 / +5.592 ns, hold +0.169 / +0.066 ns; 0 DRC, 0 unrouted for both
        (pnr-mod, pnr-demod, their check logs read); usher_demod of this tree's RTL:
-       FILL_FROM_LAYOUT
+       setup +0.537 / +5.498 ns, hold +0.132 / +0.065 ns (slow / fast), port hold inputs +0.916 / +0.309 ns and outputs +1.465 / +0.620 ns, 0 DRC errors, 0 unrouted nets, 1 antenna-violating net, 36,517 cells, 5,589 flops, 97 clock gates (make pnr, pnr-demod, check output read)
      - recorded
    * - The synthesized netlist passes one top-level test; from X in Icarus it leaves reset
        with every control output known
      - make gls-synth, gls-xprop; make gls-mod
      - usher_demod: gls-synth, gls-routed, gls-xprop-synth, gls-xprop-routed PASS on the
        netlists of the sign-off layout of the RTL with the false-alignment rule (log read for
-       the verdicts; figures in implementation_flow.rst); on this tree's RTL:
-       FILL_FROM_LAYOUT. usher_mod: gls-mod-synth, -routed, -xprop-synth,
+       the verdicts; figures in implementation_flow.rst); on this tree's RTL: gls-synth
+       and gls-routed PASS (gls_smoke LOCK after 249.4 bit periods, 1 frame matched),
+       gls-xprop-synth and -routed PASS (control outputs known from reset edge 1 of 8),
+       log read. usher_mod: gls-mod-synth, -routed, -xprop-synth,
        -xprop-routed PASS (implementation_flow.rst; log not read)
      - met for usher_demod; recorded for usher_mod
    * - Failing paths fixed in the RTL, not by relaxing the clock; every timing exception
@@ -984,15 +988,16 @@ Without one:
 * "usher_demod layout up to global routing" names ``make pnr``, but flow/check_pnr.py
   reads only the finished layout's reports; those figures came from the logs of an
   unfinished run of an earlier RTL. Now the README and implementation_flow.rst both give
-  the finished make pnr-demod run of the release 1.0 RTL (this tree's RTL:
-  FILL_FROM_LAYOUT): setup +0.736 / +6.164 ns, hold +0.163 /
+  the finished make pnr-demod run of the release 1.0 RTL (this tree's RTL: setup
+  +0.537 / +5.498 ns, hold +0.132 / +0.065 ns, 0 DRC, 0 unrouted, 1 antenna-violating
+  net; check output read): setup +0.736 / +6.164 ns, hold +0.163 /
   +0.085 ns, 0 DRC, 0 unrouted, 35,727 cells (34,301 after synthesis), 5,441 flops, 97
   clock gates (recorded, log not read); gls-synth, gls-routed, gls-xprop-synth,
   gls-xprop-routed and make power PASS (log read: 3.852 mW vs 11.692 mW, ratio 0.329,
   limit 0.40); pnr-mod and gls-mod PASS (recorded).
 * The README known issue "make pnr of usher_demod not finished" is gone; "Layout margins"
-  now gives the routed margins (of this tree's RTL: FILL_FROM_LAYOUT) and says that
-  KLayout DRC and LVS decks were not run.
+  now gives the routed margins of this tree's RTL and its one antenna-violating net, and
+  says that KLayout DRC and LVS decks were not run.
 * Test plans: searched again for this update, ``doc/verification.rst`` no longer gives
   the 420 ms, 33.6 million-cycle top_full_rate run, ``doc/verification_usecases.rst`` no
   longer the -0.67 dB BER figure, and ``doc/verification_ctrl.rst`` has rows for

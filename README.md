@@ -132,7 +132,7 @@ passed, 0 failed, 3 known failures (listed in `tests/known_failures.txt`). The
 `make coverage`, `make formal` and `make mutants` figures are from one `.ci/run` of this
 tree on a clean clone (FILL_FROM_CI). The layout, gate-level and power figures of
 usher_demod are from one `make pnr-demod` run of this tree's RTL and constraints and the
-gate-level and power targets on its netlists (FILL_FROM_LAYOUT); those of usher_mod are
+gate-level and power targets on its netlists; those of usher_mod are
 from `make pnr-mod` and `make gls-mod` on its RTL, which this tree did not change
 (doc/implementation_flow.rst says which tree each was run on).
 
@@ -164,12 +164,12 @@ from `make pnr-mod` and `make gls-mod` on its RTL, which this tree did not chang
 | line and branch coverage of rtl/ | 90 % each | FILL_FROM_CI: 99.8 % of lines (553 of 554), 99.3 % of branches (267 of 269); 39 of 39 cover points hit | `make coverage` |
 | formal proofs of the key control properties | all proved | FILL_FROM_CI: 24 of 24 runs passed: 22 proofs (issue and cfg store, the sync-word check over every word, frame sync with the frame close and the false-alignment rule, frame buffer and frame out at 1, 2, 3 and 8 channels, FIFO at depth 1 to 4, one channel's bit-timing loop of usher_bit_nco and the bit synchronizer's filter at PHASE_W 20, 24 and 28) and two cover runs, one that reaches the false-alignment exit from reset and one that reaches a mid whose step puts the bit phase back below the half turn, the second crossing without a strobe and the boundary after it | `make formal` |
 | mutants | every one killed, at most 2 waived | FILL_FROM_CI: 29 of 30 killed, 1 waived as equivalent | `make mutants` |
-| usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | FILL_FROM_LAYOUT: setup +0.688 ns (slow), +5.592 ns (fast); hold +0.169 ns (slow), +0.066 ns (fast); hold at the ports: inputs +0.554 / +0.168 ns, outputs +1.542 / +0.638 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets, 0 antenna violations | `make pnr` (pnr-demod) |
-| usher_demod area and cells | none | FILL_FROM_LAYOUT: 36,483 cells (34,528 after synthesis; 615 hold buffers), 5,479 flops, 97 clock gates, one 4096 x 16 SRAM; 641,806 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
+| usher_demod routed at 80 MHz, with delays on all ports (maximum 3.75 ns; minimum 0 ns in, -0.1 ns out) | no negative setup or hold slack at slow and fast, every net routed, no router DRC violation | setup +0.537 ns (slow), +5.498 ns (fast); hold +0.132 ns (slow), +0.065 ns (fast); hold at the ports: inputs +0.916 / +0.309 ns, outputs +1.465 / +0.620 ns; 0 failing endpoints; 0 DRC errors, 0 unrouted nets; 1 net over the antenna rule (known issues) | `make pnr` (pnr-demod) |
+| usher_demod area and cells | none | 36,517 cells (34,420 after synthesis; 579 hold buffers), 5,589 flops, 97 clock gates, one 4096 x 16 SRAM; 646,948 um2 of cells and 257,609 um2 of SRAM on a 1,500 x 1,500 um die | `make pnr` (pnr-demod) |
 | usher_mod routed | as usher_demod | setup +2.784 ns (slow), +6.443 ns (fast); hold +0.185 ns (slow), +0.044 ns (fast), the worst hold paths being those from the inputs (outputs +1.102 / +0.426 ns); 0 DRC errors, 0 unrouted nets; 5,355 cells, 319 flops, 10 clock gates, 68,171 um2 of cells and one 256 x 16 SRAM (28,127 um2) on a 560 x 560 um die | `make pnr` (pnr-mod) |
-| gate-level: one top-level scenario on the synthesized and the routed netlist | passes | usher_demod: FILL_FROM_LAYOUT: gls_smoke (one channel, 64 kbit/s) on both netlists, 1 frame matched the model, LOCK after 249.5 bit periods (limit 496), 211,015 cycles with no X on a control output; usher_mod: 520,992 cycles, 32,506 samples and 6 cfg writes as its cycle model, 0 mismatches, on both netlists | `make gls-synth gls-routed`, `make gls-mod` |
-| gate-level: reset from X, control outputs known after reset | every one known | usher_demod: FILL_FROM_LAYOUT: every control output (s_smp_ready, s_cfg_ready, m_frm_valid, first, last, sum_ok, err_input, err_overrun, lock, m_sts_valid) known from reset edge 1 of 8, synthesized and routed; usher_mod: known from reset edge 0 of 8, both netlists | `make gls-xprop`, `make gls-mod` |
-| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | FILL_FROM_LAYOUT: one of eight 4.054 mW, all eight 11.980 mW: 33.8 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load; 32.9 % on the release 1.0 layout) | `make power` |
+| gate-level: one top-level scenario on the synthesized and the routed netlist | passes | usher_demod: gls_smoke (one channel, 64 kbit/s) on both netlists, 1 frame matched the model, LOCK after 249.4 bit periods (limit 496), 211,015 cycles with no X on a control output; usher_mod: 520,992 cycles, 32,506 samples and 6 cfg writes as its cycle model, 0 mismatches, on both netlists | `make gls-synth gls-routed`, `make gls-mod` |
+| gate-level: reset from X, control outputs known after reset | every one known | usher_demod: every control output (s_smp_ready, s_cfg_ready, m_frm_valid, first, last, sum_ok, err_input, err_overrun, lock, m_sts_valid) known from reset edge 1 of 8, synthesized and routed; usher_mod: known from reset edge 0 of 8, both netlists | `make gls-xprop`, `make gls-mod` |
+| power, one of eight channels enabled vs all eight, routed netlist, same multiplexer load | <= 40 % | one of eight 4.088 mW, all eight 11.970 mW: 34.1 % (typical corner, routed parasitics, VCD of two 20,000-cycle windows of equal load; 32.9 % on the release 1.0 layout) | `make power` |
 
 ## Known issues
 
@@ -363,12 +363,18 @@ from `make pnr-mod` and `make gls-mod` on its RTL, which this tree did not chang
 - **CARRIER_INC is set by the integrator with PHASE_W** (round(0.2 x 2^PHASE_W) for 1 MHz
   at 5 MS/s); elaboration checks only CARRIER_INC >= 1, so the default at another PHASE_W
   gives another carrier frequency.
-- **Layout margins** (FILL_FROM_LAYOUT for usher_demod): the routed usher_demod meets
-  setup by 0.688 ns at the slow corner
+- **Layout margins**: the routed usher_demod meets setup by 0.537 ns at the slow corner
   (s_cfg_sync_word through the cfg store's sync-word check, after the 3.75 ns input
-  delay) and hold by 0.066 ns at the fast corner; usher_mod holds by 0.044 ns at the fast
-  corner on an input path. The port minimum delays are an integration rule: an input must
+  delay) and hold by 0.065 ns at the fast corner (a write-queue entry into the SRAM's
+  data input); usher_mod holds by 0.044 ns at the fast corner on an input path. The port minimum delays are an integration rule: an input must
   not change earlier than 0 ns after the clock edge at the block's clk pin, and a flop
   that captures an output outside may need at most 0.1 ns of hold
   (doc/implementation_flow.rst); KLayout DRC and LVS sign-off decks were not run (the figures are the
   router's DRC and the flow's checks, `make pnr`).
+- **One antenna-rule violation in the usher_demod layout** (`make pnr`, pnr-demod): after
+  the flow's antenna repair one net, p8_shift_reg_next[11] (the frame synchronizer's
+  shift register input), stays over the antenna rule (cumulative metal area ratio 215.75
+  against 200, the router's antenna report). `make pnr`'s criteria (every net routed, no
+  router DRC violation, no negative slack) are met and its check passes; the flow
+  settings did not change in this tree, and no diode was placed by hand. A sign-off run
+  would need that net repaired (a diode on its gate or a layer change).
