@@ -182,8 +182,9 @@ module formal_bit_timing #(
   // Reference gear (Timing lock detector and gear): max(bit_kp - TL_GEAR_SHIFT, 0) while
   // unlocked, the difference taken signed so that the maximum is the specification's
   localparam signed [REF_W-1:0] REF_GEAR_SHIFT = TL_GEAR_SHIFT;
-  wire signed [REF_W-1:0] ref_kp_less =
-      $signed({{(REF_W - LOOP_SHIFT_W) {1'b0}}, bit_kp}) - REF_GEAR_SHIFT;
+  wire signed [REF_W-1:0] ref_kp_less = $signed(
+      {{(REF_W - LOOP_SHIFT_W) {1'b0}}, bit_kp}
+  ) - REF_GEAR_SHIFT;
   wire [LOOP_SHIFT_W-1:0] ref_kp_wide = (ref_kp_less < REF_ZERO) ? {LOOP_SHIFT_W{1'b0}} :
       ref_kp_less[LOOP_SHIFT_W-1:0];
   wire [LOOP_SHIFT_W-1:0] ref_kp_gear = timing_lock ? bit_kp : ref_kp_wide;

@@ -94,17 +94,23 @@ module tb_timing_lock;
     gear_seen      = {GEAR_INPUTS{1'b0}};
     replay_vectors("", FIELDS);
     gear_count = 0;
-    for (gear_index = 0; gear_index < GEAR_INPUTS; gear_index = gear_index + 1)
+    for (gear_index = 0; gear_index < GEAR_INPUTS; gear_index = gear_index + 1) begin
       if (gear_seen[gear_index]) gear_count = gear_count + 1;
+    end
     replay_note = $sformatf(
         ", %0d of them chained sequence bits, %0d settled-lock checks, %0d of %0d gear inputs",
-        sequence_count, settle_count, gear_count, GEAR_INPUTS);
+        sequence_count,
+        settle_count,
+        gear_count,
+        GEAR_INPUTS
+    );
     if (sequence_count == 0 || settle_count == 0)
       report_failure($sformatf(
                      "FAIL %0s: no sequence vector or no settled-lock check ran", BENCH_NAME));
     if (gear_count != GEAR_INPUTS)
       report_failure($sformatf(
-                     "FAIL %0s: %0d of %0d gear inputs checked", BENCH_NAME, gear_count, GEAR_INPUTS));
+                     "FAIL %0s: %0d of %0d gear inputs checked", BENCH_NAME, gear_count, GEAR_INPUTS
+                     ));
     finish_replay("");
   end
 
