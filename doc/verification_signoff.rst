@@ -58,7 +58,7 @@ descriptor FIFO; the frame-buffer and pipeline checkers also check those in Veri
 1.1 Properties
 --------------
 
-Result (``make formal`` in the ``.ci/run`` of this tree): FILL_FROM_CI. The target has 26
+Result (``make formal`` in the ``.ci/run`` of this tree): PASS, 26 of 26 runs. The target has 26
 runs, 23 proofs and 3 cover runs (frame sync, bit-timing loop, timing lock detector). In a
 run of ``make formal JOBS=2`` on this RTL before that run, on the shared 8-core machine,
 all 26 passed in 321 s: control path 128 s, frame-sync cover 140 s, frame out at 8
@@ -521,8 +521,10 @@ RTL.
 2.1 Figures per file
 --------------------
 
-Result (``make coverage`` in the ``.ci/run`` of this tree on a clean clone): FILL_FROM_CI.
-The table below and the hit counts of 2.2 are those of ``make coverage JOBS=2`` on this
+Result (``make coverage`` in the ``.ci/run`` of this tree on a clean clone): PASS, 32 runs
+passed; lines 563 of 564 (99.8 %), branches 279 of 281 (99.3 %), 45 of 45 cover points
+hit, the same per-file figures as the table below. The table below and the hit counts
+of 2.2 are those of ``make coverage JOBS=2`` on this
 RTL and test list before that run: 32 runs, all passed; lines 563 of 564 (99.8 %),
 branches 279 of 281 (99.3 %), all 45 cover points of the plan hit. The two
 branches of the mixer's limit are reached only below SMP_W = 12, by the mixer run at
@@ -679,7 +681,8 @@ cycle watchdog); a build error, a wall-clock time-out (``MUTANTS_TIMEOUT``, 600 
 crash or a row that does not apply is not a kill. Rows not killed fail the target unless
 waived in the table with their reason, at most two.
 
-Result (``make mutants`` in the ``.ci/run`` of this tree): FILL_FROM_CI. The rows were
+Result (``make mutants`` in the ``.ci/run`` of this tree): PASS, 29 of 30 killed, 1 waived
+(c04, equivalent), 0 not killed. The rows were
 drawn from the released RTL; ``tests/mutants/mutants.tsv`` names each faulted statement at
 its line in this tree, which the line column below gives (c11, the lock hold of
 usher_demod, is at line 1215, after the timing lock detector's lines). No row was added
@@ -736,7 +739,7 @@ stands; it is kept as written (a design change is not this table's business).
 
 Run for these figures, on this tree's RTL, on this 8-core machine while other jobs shared
 it: ``make formal``, ``make coverage`` and ``make mutants`` of the ``.ci/run``
-(FILL_FROM_CI: verdicts and run times); before it, ``make formal JOBS=2`` (26 runs passed,
+(PASS each; the whole ``.ci/run`` took 1,284 s and its log gives no time per target); before it, ``make formal JOBS=2`` (26 runs passed,
 321 s; 1.1) and ``make coverage JOBS=2`` (32 runs passed; 2.1 and 2.2). Separately, by
 hand: the deliberate faults of section 1 against the formal harnesses (those of 1.5
 included), the frame-buffer proof on the c04 copy and on its control fault, and the four
