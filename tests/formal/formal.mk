@@ -60,8 +60,9 @@ formal_task_sync_check_errs2 := errs2
 formal_sby_sync_check_errs7 := sync_check.sby
 formal_task_sync_check_errs7 := errs7
 # One channel's bit-timing loop (usher_bit_nco, the gear of usher_timing_lock and the
-# usher_bit_sync filter) at PHASE_W = 20, 24 and 28, and a cover-mode run from the restart state that reaches a retarded mid, the
-# suppressed second crossing of the half turn and the boundary after it
+# usher_bit_sync filter) at PHASE_W = 20, 24 and 28, and a cover-mode run from the restart
+# state that reaches a retarded mid, the suppressed second crossing of the half turn and the
+# boundary after it
 BIT_TIMING_TASKS := pw20 pw24 pw28
 FORMAL_RUNS += $(addprefix bit_timing_,$(BIT_TIMING_TASKS)) bit_timing_cover
 formal_sby_bit_timing_pw20 := bit_timing.sby

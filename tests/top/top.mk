@@ -39,42 +39,31 @@ $(TOP_BUILD)/%/expected.txt: $(ROOT)/tests/cases/top_%.json $(TOP_MODEL)
 
 .PRECIOUS: $(TOP_BUILD)/%/expected.txt
 
+# The scenarios run on the CHANNELS = 8 Verilator build, each with its own random initial
+# state; the others (CHANNELS 16 and 1, Icarus) have rules of their own below.
+TOP_SCENARIOS_8 := smoke acceptance reset sync_in_payload max_length slip_and_misses bit_slips \
+	false_lock false_lock_clean timing_pullin_1k timing_pullin_64k
+
+$(TOP_SCENARIOS_8:%=$(RESULTS)/top_%.status): $(RESULTS)/top_%.status: $(TOP_VERILATOR) \
+    $(TOP_BUILD)/%/expected.txt
+	@$(RUN_TEST) top_$* $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/$*/plusargs.txt) \
+		$(call TOP_RANDOM_INIT,$*)
+
+# top_max_length: frames of MAXLEN words, eight channels at 32 and 64 kbit/s with N = 256.
 TESTS += top_smoke top_smoke_icarus top_acceptance top_reset top_sync_in_payload top_full_rate \
 	top_one_channel top_max_length
-
-$(RESULTS)/top_smoke.status: $(TOP_VERILATOR) $(TOP_BUILD)/smoke/expected.txt
-	@$(RUN_TEST) top_smoke $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/smoke/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,smoke)
 
 # Icarus: its own short scenario, as Icarus runs this design far more slowly than Verilator.
 $(RESULTS)/top_smoke_icarus.status: $(TOP_ICARUS) $(TOP_BUILD)/smoke_icarus/expected.txt
 	@$(RUN_TEST) top_smoke_icarus $(VVP) -n $(TOP_ICARUS) $$(cat $(TOP_BUILD)/smoke_icarus/plusargs.txt)
 
-$(RESULTS)/top_acceptance.status: $(TOP_VERILATOR) $(TOP_BUILD)/acceptance/expected.txt
-	@$(RUN_TEST) top_acceptance $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/acceptance/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,acceptance)
-
-$(RESULTS)/top_reset.status: $(TOP_VERILATOR) $(TOP_BUILD)/reset/expected.txt
-	@$(RUN_TEST) top_reset $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/reset/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,reset)
-
-$(RESULTS)/top_sync_in_payload.status: $(TOP_VERILATOR) $(TOP_BUILD)/sync_in_payload/expected.txt
-	@$(RUN_TEST) top_sync_in_payload $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/sync_in_payload/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,sync_in_payload)
-
 # Cycle slips (180 degree carrier steps after LOCK), sync-word errors, flywheel frames and
 # MISS_LIMIT: eight channels at 32 and 64 kbit/s.
 TESTS += top_slip_and_misses
-$(RESULTS)/top_slip_and_misses.status: $(TOP_VERILATOR) $(TOP_BUILD)/slip_and_misses/expected.txt
-	@$(RUN_TEST) top_slip_and_misses $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/slip_and_misses/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,slip_and_misses)
 
 # Timing slips (a line bit lost or sent twice) after LOCK in data, sync and checksum words,
 # two-bit slips and a slip undone one frame later: eight channels at 32 and 64 kbit/s.
 TESTS += top_bit_slips
-$(RESULTS)/top_bit_slips.status: $(TOP_VERILATOR) $(TOP_BUILD)/bit_slips/expected.txt
-	@$(RUN_TEST) top_bit_slips $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/bit_slips/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,bit_slips)
 
 # CHANNELS = 16: sixteen channels fill the block, one sample in every clock cycle.
 $(RESULTS)/top_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/full_rate/expected.txt
@@ -85,11 +74,6 @@ $(RESULTS)/top_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/full_r
 $(RESULTS)/top_one_channel.status: $(TOP_BUILD)/obj_1/Vtb_top $(TOP_BUILD)/one_channel/expected.txt
 	@$(RUN_TEST) top_one_channel $(TOP_BUILD)/obj_1/Vtb_top $$(cat $(TOP_BUILD)/one_channel/plusargs.txt) \
 		$(call TOP_RANDOM_INIT,one_channel)
-
-# Frames of MAXLEN words: eight channels at 32 and 64 kbit/s with N = 256.
-$(RESULTS)/top_max_length.status: $(TOP_VERILATOR) $(TOP_BUILD)/max_length/expected.txt
-	@$(RUN_TEST) top_max_length $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/max_length/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,max_length)
 
 # CHANNELS = 16 at full rate with cfg writes in operation: s_smp_ready and s_cfg_ready checked
 # against the issue stage's rules through every write.
@@ -102,24 +86,11 @@ $(RESULTS)/top_cfg_full_rate.status: $(TOP_BUILD)/obj_16/Vtb_top $(TOP_BUILD)/cf
 # copy must end and the channel lock on the true boundary within the specification's recovery
 # bound, after sync-word errors (top_false_lock) and on a clean line (top_false_lock_clean).
 TESTS += top_false_lock top_false_lock_clean
-$(RESULTS)/top_false_lock.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock/expected.txt
-	@$(RUN_TEST) top_false_lock $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/false_lock/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,false_lock)
-
-$(RESULTS)/top_false_lock_clean.status: $(TOP_VERILATOR) $(TOP_BUILD)/false_lock_clean/expected.txt
-	@$(RUN_TEST) top_false_lock_clean $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/false_lock_clean/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,false_lock_clean)
 
 # LOCK time at 1 kbit/s where the timing loop pulls in longest: seven channels whose line
 # timing starts 0.5 to 0.6 bit from the bit edge, each held to 256 bit periods plus three frames.
 TESTS += top_timing_pullin_1k
-$(RESULTS)/top_timing_pullin_1k.status: $(TOP_VERILATOR) $(TOP_BUILD)/timing_pullin_1k/expected.txt
-	@$(RUN_TEST) top_timing_pullin_1k $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/timing_pullin_1k/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,timing_pullin_1k)
 
 # LOCK time at 64 kbit/s from a line timing near half a bit, where the early-late detector's
 # null holds the narrow timing row: eight channels, each held to 256 bit periods plus three frames.
 TESTS += top_timing_pullin_64k
-$(RESULTS)/top_timing_pullin_64k.status: $(TOP_VERILATOR) $(TOP_BUILD)/timing_pullin_64k/expected.txt
-	@$(RUN_TEST) top_timing_pullin_64k $(TOP_VERILATOR) $$(cat $(TOP_BUILD)/timing_pullin_64k/plusargs.txt) \
-		$(call TOP_RANDOM_INIT,timing_pullin_64k)
